@@ -1,0 +1,150 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had no part
+in it and got only the requirements and the plan. Each worked concrete cases
+through the plan cycle by cycle and reported only faults it could show. A
+second reading of the revised plan added the cases in the second table. Every
+fault below was fixed in the plan, and the last column names the test or run
+that covers it. Test names are those of ``make test-top`` unless another target
+is given.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Four flows alternating in one set at one operation per slot. The second
+       packet of a flow reads the RAM one cycle before the first one writes
+       back, and the in-flight table had already freed that entry, so lookup
+       sees stale state, a new flow is inserted twice and a victim is exported
+       twice.
+     - serious
+     - The in-flight table is indexed by age from issue. An entry lives until
+       the youngest operation that read the RAM before its writeback has formed
+       its export.
+     - ``four_flows_one_set``, ``two_flows_alternating``; ``make test-pipe``;
+       ``make model``
+   * - 2
+     - A flush or a miss on way 0 in the slot right after a hit on way 0. The
+       evicting operation formed its export after the hit's entry had left the
+       table, so the export lost the hit's update.
+     - serious
+     - Same lifetime rule. The victim's newest state is still in the table when
+       the export is formed.
+     - ``evict_race``
+   * - 3
+     - Two exact-phase operations in adjacent slots. An 8-cycle ALU placed a
+       feature's three products at cycles 1, 4 and 6, so one multiplier got two
+       products in one cycle.
+     - serious
+     - The three products of an operation fall in three different slot phases,
+       the ALU is 12 cycles long, every state recurrence is 3 cycles, and
+       writeback is never in phase 0.
+     - ``random_new_flows``; the multiplier assertion of the feature ALU;
+       ``make test-alu``
+   * - 4
+     - Flush while one flow runs at line rate. The flush evicts the flow, its
+       next packet re-inserts it, and a rule that stays on a set until no way
+       qualifies never moves on.
+     - serious
+     - Every scanner operation visits one (set, way) pair, and a walk covers
+       all 8,192 pairs in order without revisiting.
+     - ``flush_under_traffic``, ``aging_timeout_zero``
+   * - 5
+     - Two-beat frames every two cycles, or the packets right after a long
+       verdict stall with a full 32-entry record queue. Each queued record adds
+       three cycles, so late packets miss the 64-cycle verdict deadline.
+     - serious
+     - A first beat is admitted only while fewer than four records are queued
+       or being built, and the queue is eight deep.
+     - ``latency_line_rate``, ``latency_burst``, ``latency_after_stall``
+       (``make test-targets``)
+   * - 6
+     - Switch exponent 8 with lengths uniform on 64 to 98. An integer variance
+       cannot fall once below 128 and settles 25 % high. Lengths of 1,000 then
+       alternating 1,000 and 1,010 keep it at 0.
+     - serious
+     - Variances are stored in a floating format with a 6-bit exponent and a
+       20-bit mantissa.
+     - ``make accuracy``; ``accuracy_flush``
+   * - 7
+     - A 47-beat packet with a keep fault on beat 20, after its verdict has
+       left. A 60-byte frame whose IP header claims 1,500 bytes, whose payload
+       window would read bytes that never arrived.
+     - moderate
+     - Parse errors are judged only on beats up to the record. Later keep
+       faults are counted. Valid payload bytes are capped by the bytes
+       received.
+     - ``parser_late_keep``, ``parser_truncated``, ``parser_short_window``
+   * - 8
+     - Time scale changed from 0 to 10 with live flows. Stored arrival times
+       are in the old unit, every flow's next IAT saturates and aging empties
+       the table.
+     - moderate
+     - A write that changes the time scale is accepted only while the table is
+       empty, and gets PSLVERR otherwise.
+     - ``regs_tscale``
+   * - 9
+     - IPv6 payload length of 65,496 or more. The length sample wraps.
+     - moderate
+     - The sample saturates at 0xFFFF and the event is counted.
+     - ``parser_ipv6_jumbo_len``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 10
+     - A variance whose result exponent is taken from the larger operand and
+       not renormalized (2,012 held with exponent 20) ranks above a threshold
+       of 100,000 in the tree, and small later updates are lost.
+     - serious
+     - Stored variances are normalized, so the 16-bit code (exponent over
+       mantissa) is monotonic in the value.
+     - ``make test-alu`` (variance code order); ``tree_variance_order``
+   * - 11
+     - A UDP packet with 2 payload bytes padded to 60 bytes. Taking the IP
+       payload length as the limit counts the UDP header, so 6 padding bytes
+       are scored as payload.
+     - moderate
+     - Valid payload bytes are limited by the L4 payload length (IP length
+       minus IP and L4 headers).
+     - ``parser_udp_padded``; ``make test-parser``
+   * - 12
+     - Inter-arrival times repeating 6, 7, 7 with k = 11. With 12 fraction bits
+       each rounding step is biased and the mean settles 1.25 % high.
+     - serious
+     - Means are u16.17, using ten of the entry's reserved bits.
+     - ``make accuracy`` (the 6, 7, 7 flow)
+   * - 13
+     - Time scale written while a packet is in the parser with an empty table.
+       The packet later inserts its flow in the old unit.
+     - moderate
+     - The write is accepted only while no packet is held in the parser,
+       record queue or pipeline, counting a first beat in the same cycle.
+     - ``regs_tscale_in_flight``; ``make test-regs``
+   * - 14
+     - Reset in the middle of a packet with a source that is not reset. The
+       rest of the packet is parsed as a new packet.
+     - moderate
+     - The specification requires the source and the packet sink to be reset
+       with the block, and the first beat after reset starts a frame.
+     - ``reset_mid_traffic``
