@@ -1,0 +1,388 @@
+// Payload entropy estimate from binary derivatives, one request per cycle.
+`include "kt_assert.svh"
+
+module kt_entropy
+  import kt_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  kt_ent_req_t req_i,
+    output kt_ent_res_t res_o
+);
+
+  localparam int unsigned Orders = 7;  // derivative orders 0 to 6
+  localparam int unsigned Reach = Orders - 1;  // bits beyond j read by order 6
+  localparam int unsigned Groups = 16;
+  localparam int unsigned GroupW = KT_WIN_W / Groups;
+  localparam int unsigned GroupCntW = $clog2(GroupW + 1);
+  localparam int unsigned CountW = $clog2(KT_WIN_W + 1);
+  localparam int unsigned FoldW = CountW - 1;
+  localparam int unsigned Prod1W = FoldW + 3;  // f k, k up to 6
+  localparam int unsigned Prod2W = FoldW + 6;  // f k^2
+  localparam int unsigned ProbW = 16;  // u in units of 2^-16
+  localparam int unsigned IndexW = 10;
+  localparam int unsigned TableW = 17;
+  localparam int unsigned SumW = TableW + Orders - 1;
+  localparam int unsigned GuardW = 4;
+  localparam int unsigned ScaledW = SumW + GuardW;
+  localparam int unsigned Terms = 7;
+  localparam int unsigned QW = 21;
+  localparam int unsigned ValueW = 17;
+  localparam int unsigned LenW = 3;  // L = n - 1, 3 to 7
+  localparam int unsigned Last = KT_ENT_LAT;
+
+  // ---------------------------------------------------------------------------
+  // HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic logic [GroupCntW-1:0] count_group(logic [GroupW-1:0] bits);
+    logic [1:0] level1[8];
+    logic [2:0] level2[4];
+    logic [3:0] level3[2];
+    for (int i = 0; i < 8; i++) begin
+      level1[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      level2[i] = 3'(level1[2*i]) + 3'(level1[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      level3[i] = 4'(level2[2*i]) + 4'(level2[2*i+1]);
+    end
+    return GroupCntW'(level3[0]) + GroupCntW'(level3[1]);
+  endfunction
+
+  function automatic logic [CountW-1:0] sum_groups(logic [Groups-1:0][GroupCntW-1:0] counts);
+    logic [5:0] level1[8];
+    logic [6:0] level2[4];
+    logic [7:0] level3[2];
+    for (int i = 0; i < 8; i++) begin
+      level1[i] = 6'(counts[2*i]) + 6'(counts[2*i+1]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      level2[i] = 7'(level1[2*i]) + 7'(level1[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      level3[i] = 8'(level2[2*i]) + 8'(level2[2*i+1]);
+    end
+    return CountW'(level3[0]) + CountW'(level3[1]);
+  endfunction
+
+  // Constant factor as a sum of shifted copies, so no multiplier is built
+  function automatic logic [Prod2W-1:0] times_const(logic [FoldW-1:0] value, int unsigned factor);
+    logic [Prod2W-1:0] acc;
+    acc = '0;
+    for (int b = 0; b < 6; b++) begin
+      if (factor[b]) begin
+        acc = acc + (Prod2W'(value) << b);
+      end
+    end
+    return acc;
+  endfunction
+
+  // d^k[j] is the xor of g[j+i] over the i with C(k, i) odd, i.e. i a bit subset of k
+  function automatic logic [Reach:0] pascal_mask(int unsigned order);
+    logic [Reach:0] mask;
+    for (int i = 0; i <= Reach; i++) begin
+      mask[i] = ((i & ~order) == 0) && (i <= order);
+    end
+    return mask;
+  endfunction
+
+  // Window bits of order k that lie inside d^k, j < m - k
+  function automatic logic [KT_WIN_W-1:0] order_mask(kt_ent_m_e m_code, int unsigned order);
+    logic        [KT_WIN_W-1:0] mask;
+    int unsigned                size;
+    case (m_code)
+      ENT_M_64:  size = 64;
+      ENT_M_128: size = 128;
+      default:   size = 256;
+    endcase
+    for (int j = 0; j < KT_WIN_W; j++) begin
+      mask[j] = (j + order < size);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [ScaledW-1:0] series_term(logic [ScaledW-1:0] scaled,
+                                                     logic [LenW-1:0] len, int unsigned term);
+    case (len)
+      3'd3:    return scaled >> (3 * term);
+      3'd4:    return scaled >> (4 * term);
+      3'd5:    return scaled >> (5 * term);
+      3'd6:    return scaled >> (6 * term);
+      default: return scaled >> (7 * term);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CONTROL PIPE
+  // ---------------------------------------------------------------------------
+  logic      [         Last:1] valid_q;
+  logic      [       Last-1:1] ok_q;
+  kt_ent_m_e                   m_q     [ 1:5];
+  logic      [       LenW-1:0] len_q   [ 1:9];
+  logic      [KT_SAMPLE_W-1:0] thr_q   [1:11];
+
+  kt_ent_m_e                   m_code;
+  logic      [       LenW-1:0] len;
+  logic                        ok;
+
+  // Reserved codes fall back to the nearest legal setting
+  always_comb begin
+    m_code = (req_i.ent_m == ENT_M_64 || req_i.ent_m == ENT_M_128) ? req_i.ent_m : ENT_M_256;
+    if (req_i.ent_n < KT_ENT_N_W'(KT_ENT_N_MIN)) begin
+      len = LenW'(KT_ENT_N_MIN - 1);
+    end else if (req_i.ent_n > KT_ENT_N_W'(KT_ENT_N_MAX)) begin
+      len = LenW'(KT_ENT_N_MAX - 1);
+    end else begin
+      len = LenW'(req_i.ent_n - 1'b1);
+    end
+    case (m_code)
+      ENT_M_64:  ok = (req_i.pay_bytes >= KT_WIN_CNT_W'(8));
+      ENT_M_128: ok = (req_i.pay_bytes >= KT_WIN_CNT_W'(16));
+      default:   ok = (req_i.pay_bytes >= KT_WIN_CNT_W'(32));
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Last-1:1], req_i.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ok_q     <= {ok_q[Last-2:1], ok};
+    m_q[1]   <= m_code;
+    len_q[1] <= len;
+    thr_q[1] <= req_i.thr;
+    for (int i = 2; i <= 5; i++) begin
+      m_q[i] <= m_q[i-1];
+    end
+    for (int i = 2; i <= 9; i++) begin
+      len_q[i] <= len_q[i-1];
+    end
+    for (int i = 2; i <= 11; i++) begin
+      thr_q[i] <= thr_q[i-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WINDOW
+  // ---------------------------------------------------------------------------
+  logic [KT_WIN_W-1:0] window_q;
+  logic [KT_WIN_W+Reach-1:0] bits;  // g, zero past the window
+
+  always_ff @(posedge clk_i) begin
+    window_q <= req_i.payload;
+  end
+
+  always_comb begin
+    bits = '0;
+    for (int j = 0; j < KT_WIN_W; j++) begin
+      bits[j] = window_q[KT_WIN_W-1-j];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ORDERS
+  // ---------------------------------------------------------------------------
+  logic [Orders-1:0][Groups-1:0][GroupCntW-1:0] group_q;
+  logic [Orders-1:0][CountW-1:0]                count_q;
+  logic [Orders-1:0][ FoldW-1:0]                fold_q;
+  logic [Orders-1:0][ FoldW-1:0]                fold2_q;
+  logic [Orders-1:0][Prod1W-1:0]                prod1_q;
+  logic [Orders-1:0][Prod2W-1:0]                prod2_q;
+  logic [Orders-1:0][ ProbW-1:0]                prob_q;
+  logic [Orders-1:0][IndexW-1:0]                index_q;
+  logic [Orders-1:0][TableW-1:0]                entry_q;
+
+  for (genvar k = 0; k < Orders; k++) begin : g_order
+    localparam logic [Reach:0] Taps = pascal_mask(k);
+
+    logic [KT_WIN_W-1:0] deriv;
+    logic [  CountW-1:0] size;
+    logic [  CountW-1:0] rest;
+    logic                upper;
+    logic [   ProbW-1:0] prob;
+    logic [  IndexW-1:0] index;
+    logic [  TableW-1:0] entry;
+
+    // DERIVATIVE AND GROUP COUNTS
+    always_comb begin
+      for (int j = 0; j < KT_WIN_W; j++) begin
+        deriv[j] = ^(bits[j+:Reach+1] & Taps);
+      end
+      deriv = deriv & order_mask(m_q[1], k);
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int q = 0; q < Groups; q++) begin
+        group_q[k][q] <= count_group(deriv[q*GroupW+:GroupW]);
+      end
+    end
+
+    // COUNT
+    always_ff @(posedge clk_i) begin
+      count_q[k] <= sum_groups(group_q[k]);
+    end
+
+    // FOLD
+    always_comb begin
+      case (m_q[3])
+        ENT_M_64:  size = CountW'(64 - k);
+        ENT_M_128: size = CountW'(128 - k);
+        default:   size = CountW'(256 - k);
+      endcase
+      rest  = size - count_q[k];
+      upper = ({count_q[k], 1'b0} > {1'b0, size});
+    end
+
+    always_ff @(posedge clk_i) begin
+      fold_q[k] <= FoldW'(upper ? rest : count_q[k]);
+    end
+
+    // SERIES PRODUCTS
+    always_ff @(posedge clk_i) begin
+      fold2_q[k] <= fold_q[k];
+      prod1_q[k] <= Prod1W'(times_const(fold_q[k], k));
+      prod2_q[k] <= times_const(fold_q[k], k * k);
+    end
+
+    // PROBABILITY
+    always_comb begin
+      case (m_q[5])
+        ENT_M_64: begin
+          prob = (ProbW'(fold2_q[k]) << 10) + (ProbW'(prod1_q[k]) << 4) + ProbW'(prod2_q[k] >> 2);
+        end
+        ENT_M_128: begin
+          prob = (ProbW'(fold2_q[k]) << 9) + (ProbW'(prod1_q[k]) << 2) + ProbW'(prod2_q[k] >> 5);
+        end
+        default: begin
+          prob = (ProbW'(fold2_q[k]) << 8) + ProbW'(prod1_q[k]) + ProbW'(prod2_q[k] >> 8);
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      prob_q[k] <= prob;
+    end
+
+    // TABLE INDEX
+    always_comb begin
+      priority casez (prob_q[k][15:10])
+        6'b1?????: index = {3'd6, prob_q[k][14:8]};
+        6'b01????: index = {3'd5, prob_q[k][13:7]};
+        6'b001???: index = {3'd4, prob_q[k][12:6]};
+        6'b0001??: index = {3'd3, prob_q[k][11:5]};
+        6'b00001?: index = {3'd2, prob_q[k][10:4]};
+        6'b000001: index = {3'd1, prob_q[k][9:3]};
+        default:   index = {3'd0, prob_q[k][9:3]};
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      index_q[k] <= index;
+    end
+
+    // TABLE
+    kt_entropy_table u_table (
+        .index_i(index_q[k]),
+        .value_o(entry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      entry_q[k] <= entry;
+    end
+
+    `KT_ASSERT_ALWAYS(prob_range, !valid_q[6] || prob_q[k] <= ProbW'(1 << (ProbW - 1)))
+  end
+
+  // ---------------------------------------------------------------------------
+  // WEIGHTED SUM
+  // ---------------------------------------------------------------------------
+  logic [SumW-1:0] sum, sum_q;
+
+  always_comb begin
+    sum = '0;
+    for (int k = 0; k < Orders; k++) begin
+      if (LenW'(k) < len_q[8]) begin
+        sum = sum + (SumW'(entry_q[k]) << k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q <= sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // NORMALIZATION
+  // ---------------------------------------------------------------------------
+  // Division by 2^L - 1 as the series 2^-L + 2^-2L + ..., split over two cycles
+  localparam int unsigned HeadTerms = 4;
+
+  logic [ScaledW-1:0] scaled;
+  logic [QW-1:0] head, tail, head_q, tail_q;
+  logic [ValueW-1:0] quotient_q;
+
+  assign scaled = {sum_q, GuardW'(0)};
+
+  always_comb begin
+    head = QW'(1 << (GuardW - 1));
+    tail = '0;
+    for (int j = 1; j <= Terms; j++) begin
+      if (j <= HeadTerms) begin
+        head = head + QW'(series_term(scaled, len_q[9], j));
+      end else begin
+        tail = tail + QW'(series_term(scaled, len_q[9], j));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q     <= head;
+    tail_q     <= tail;
+    quotient_q <= ValueW'((head_q + tail_q) >> GuardW);
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESULT
+  // ---------------------------------------------------------------------------
+  logic [KT_SAMPLE_W-1:0] value, value_q;
+  logic invalid_q;
+  logic low_q;
+
+  assign value = (!ok_q[11] || quotient_q[ValueW-1]) ? '1 : quotient_q[KT_SAMPLE_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    value_q   <= value;
+    invalid_q <= !ok_q[11];
+    low_q     <= ok_q[11] && (value < thr_q[11]);
+  end
+
+  always_comb begin
+    res_o         = '0;
+    res_o.valid   = valid_q[Last];
+    res_o.value   = value_q;
+    res_o.invalid = invalid_q;
+    res_o.low     = low_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `KT_ASSERT_KNOWN(req_valid_known, req_i.valid)
+  `KT_ASSERT_KNOWN(res_valid_known, res_o.valid)
+  `KT_ASSERT(req_known, req_i.valid |-> !$isunknown(req_i))
+  `KT_ASSERT(res_known, res_o.valid |-> !$isunknown(res_o))
+  `KT_ASSERT(fixed_latency, req_i.valid |-> ##(Last) res_o.valid)
+  `KT_ASSERT(invalid_result, res_o.valid && res_o.invalid |-> res_o.value == '1 && !res_o.low)
+  `KT_ASSERT_ALWAYS(quotient_range, !valid_q[11] || quotient_q <= ValueW'(1 << KT_SAMPLE_W))
+
+  `KT_COVER(cover_low, res_o.valid && res_o.low)
+  `KT_COVER(cover_invalid, res_o.valid && res_o.invalid)
+  `KT_COVER(cover_saturated, valid_q[11] && ok_q[11] && quotient_q[ValueW-1])
+  `KT_COVER(cover_back_to_back, req_i.valid && $past(req_i.valid))
+
+endmodule
