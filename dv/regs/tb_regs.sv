@@ -1,0 +1,1014 @@
+// Register file testbench with a model written from the register map.
+
+module tb;
+  import kt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // MAP FROM THE SPECIFICATION
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CTRL = 12'h004;
+  localparam logic [11:0] ENT_THR = 12'h008;
+  localparam logic [11:0] TSCALE = 12'h00C;
+  localparam logic [11:0] AGE_TIMEOUT = 12'h010;
+  localparam logic [11:0] AGE_INTERVAL = 12'h014;
+  localparam logic [11:0] CMD = 12'h018;
+  localparam logic [11:0] STATUS = 12'h01C;
+  localparam logic [11:0] OCCUPANCY = 12'h020;
+  localparam logic [11:0] INFLIGHT = 12'h024;
+  localparam logic [11:0] CNT_BASE = 12'h100;
+  localparam logic [11:0] NODE_BASE = 12'h400;
+
+  localparam int NumCnt = 19;  // RX_PKTS 0x100 to EXPORTS 0x148
+  localparam int Nodes = 255;
+
+  // Counter word offsets from 0x100
+  localparam int RX_PKTS = 0;
+  localparam int RX_PORT0 = 1;
+  localparam int RX_STALLS = 5;
+  localparam int NOT_KEYED = 6;
+  localparam int NO_L4 = 7;
+  localparam int PARSE_ERR = 8;
+  localparam int LATE_KEEP = 9;
+  localparam int LEN_SAT = 10;
+  localparam int HITS = 11;
+  localparam int NEW_FLOWS = 12;
+  localparam int EVICTED = 13;
+  localparam int AGED = 14;
+  localparam int FLUSHED = 15;
+  localparam int ENT_LOW = 16;
+  localparam int VERDICTS = 17;
+  localparam int EXPORTS = 18;
+
+  localparam logic [31:0] FLUSH = 32'h1;
+  localparam logic [31:0] COMMIT = 32'h2;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic     [             11:0] paddr = '0;
+  logic                         psel = 1'b0;
+  logic                         penable = 1'b0;
+  logic                         pwrite = 1'b0;
+  logic     [             31:0] pwdata = '0;
+  logic     [              3:0] pstrb = '0;
+  logic     [              2:0] pprot = '0;
+  logic     [             31:0] prdata;
+  logic                         pready;
+  logic                         pslverr;
+  kt_cfg_t                      cfg;
+  logic     [             31:0] age_timeout;
+  logic     [             31:0] age_interval;
+  logic                         flush;
+  logic                         flush_busy = 1'b0;
+  logic                         init_done = 1'b0;
+  logic     [     KT_OCC_W-1:0] occupancy = '0;
+  logic                         parser_busy = 1'b0;
+  logic                         meta_valid = 1'b0;
+  logic                         pipe_idle = 1'b1;
+  logic                         tree_done = 1'b0;
+  logic                         tree_bank = 1'b0;
+  kt_evt_t                      evt = '0;
+  logic                         node_we;
+  logic                         node_bank;
+  logic     [KT_NODE_IDX_W-1:0] node_idx;
+  kt_node_t                     node_wdata;
+  logic                         node_rbank;
+  logic     [KT_NODE_IDX_W-1:0] node_ridx;
+  kt_node_t                     node_rdata;
+
+  always #5 clk = !clk;
+
+  kt_regs u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .paddr_i       (paddr),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .prdata_o      (prdata),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .cfg_o         (cfg),
+      .age_timeout_o (age_timeout),
+      .age_interval_o(age_interval),
+      .flush_o       (flush),
+      .flush_busy_i  (flush_busy),
+      .init_done_i   (init_done),
+      .occupancy_i   (occupancy),
+      .parser_busy_i (parser_busy),
+      .meta_valid_i  (meta_valid),
+      .pipe_idle_i   (pipe_idle),
+      .tree_done_i   (tree_done),
+      .tree_bank_i   (tree_bank),
+      .evt_i         (evt),
+      .node_we_o     (node_we),
+      .node_bank_o   (node_bank),
+      .node_idx_o    (node_idx),
+      .node_wdata_o  (node_wdata),
+      .node_rbank_o  (node_rbank),
+      .node_ridx_o   (node_ridx),
+      .node_rdata_i  (node_rdata)
+  );
+
+  // TREE NODE STORE
+  // Stands in for the tree's node arrays and its combinational read port
+  kt_node_t tree_mem[2][256];
+
+  always @(posedge clk) begin
+    if (node_we) begin
+      tree_mem[node_bank][node_idx] <= node_wdata;
+    end
+  end
+
+  assign node_rdata = tree_mem[node_rbank][node_ridx];
+
+  // ---------------------------------------------------------------------------
+  // MODEL
+  // ---------------------------------------------------------------------------
+  logic [31:0] m_ctrl;
+  logic [31:0] m_ent_thr;
+  logic [31:0] m_tscale;
+  logic [31:0] m_age_timeout;
+  logic [31:0] m_age_interval;
+  logic        m_active;
+  logic [ 1:0] m_valid;
+  int          m_inflight       [     2];
+  logic [31:0] m_cnt            [NumCnt];
+  int          m_flushes;
+  logic [31:0] m_node           [     2] [256];
+  logic        m_node_known     [     2] [256];
+
+  // Write accepted in the current access phase, applied at the edge
+  logic        pend_wr = 1'b0;
+  logic [11:0] pend_addr;
+  logic [31:0] pend_data;
+
+  int          n_pass = 0;
+  int          n_fail = 0;
+  int          flush_pulses = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      $display("%0t ERROR %s", $time, what);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    m_ctrl         = 32'h0000_0A80;
+    m_ent_thr      = 32'h0;
+    m_tscale       = 32'h0;
+    m_age_timeout  = 32'hFFFF_FFFF;
+    m_age_interval = 32'h0;
+    m_active       = 1'b0;
+    m_valid        = 2'b00;
+    m_inflight[0]  = 0;
+    m_inflight[1]  = 0;
+    for (int c = 0; c < NumCnt; c++) m_cnt[c] = 32'h0;
+    pend_wr = 1'b0;
+  endfunction
+
+  function automatic bit empty_idle();
+    return (occupancy == 0) && !parser_busy && !meta_valid && pipe_idle;
+  endfunction
+
+  function automatic bit shadow_busy();
+    return m_inflight[!m_active] != 0;
+  endfunction
+
+  function automatic bit is_node(input logic [11:0] a);
+    return (a >= NODE_BASE) && (int'(a) < int'(NODE_BASE) + 4 * Nodes) && (a[1:0] == 0);
+  endfunction
+
+  function automatic bit is_cnt(input logic [11:0] a);
+    return (a >= CNT_BASE) && (int'(a) < int'(CNT_BASE) + 4 * NumCnt) && (a[1:0] == 0);
+  endfunction
+
+  function automatic int node_of(input logic [11:0] a);
+    return int'(a[9:2]);
+  endfunction
+
+  function automatic int cnt_of(input logic [11:0] a);
+    return int'(a[6:2]);
+  endfunction
+
+  function automatic bit is_reg(input logic [11:0] a);
+    return (a <= INFLIGHT) && (a[1:0] == 0);
+  endfunction
+
+  function automatic bit is_ro(input logic [11:0] a);
+    return (a == ID) || (a == STATUS) || (a == OCCUPANCY) || (a == INFLIGHT) || is_cnt(a);
+  endfunction
+
+  // PSLVERR rules of the register map
+  function automatic bit exp_err(input logic [11:0] a, input bit wr, input logic [31:0] d,
+                                 input logic [3:0] strb);
+    if (!(is_reg(a) || is_cnt(a) || is_node(a))) return 1;
+    if (!wr) return 0;
+    if (is_ro(a) || strb != 4'hF) return 1;
+    case (a)
+      CTRL: begin
+        if (d[3:2] == 3) return 1;
+        if (d[7:4] < 4 || d[7:4] > 8) return 1;
+        if (d[11:8] < 8 || d[11:8] > 12) return 1;
+      end
+      TSCALE: begin
+        if (d[4:0] > 20) return 1;
+        if (d[4:0] != m_tscale[4:0] && !empty_idle()) return 1;
+      end
+      CMD: begin
+        if (d[0] && flush_busy) return 1;
+        if (d[1] && shadow_busy()) return 1;
+      end
+      default: ;
+    endcase
+    if (is_node(a) && shadow_busy()) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] exp_status();
+    logic [31:0] s = '0;
+    s[0] = init_done;
+    s[1] = flush_busy;
+    s[2] = m_active;
+    s[3] = m_valid[0];
+    s[4] = m_valid[1];
+    s[5] = shadow_busy();
+    s[6] = empty_idle();
+    return s;
+  endfunction
+
+  function automatic logic [31:0] exp_read(input logic [11:0] a);
+    if (is_cnt(a)) return m_cnt[cnt_of(a)];
+    if (is_node(a)) return m_node[!m_active][node_of(a)];
+    case (a)
+      ID:           return 32'h4B54_0100;
+      CTRL:         return m_ctrl;
+      ENT_THR:      return m_ent_thr;
+      TSCALE:       return m_tscale;
+      AGE_TIMEOUT:  return m_age_timeout;
+      AGE_INTERVAL: return m_age_interval;
+      CMD:          return 32'h0;
+      STATUS:       return exp_status();
+      OCCUPANCY:    return 32'(occupancy);
+      INFLIGHT:     return {16'h0, 8'(m_inflight[1]), 8'(m_inflight[0])};
+      default:      return 32'hx;
+    endcase
+  endfunction
+
+  function automatic void model_write(input logic [11:0] a, input logic [31:0] d);
+    if (is_node(a)) begin
+      m_node[!m_active][node_of(a)]       = d & 32'h800F_FFFF;
+      m_node_known[!m_active][node_of(a)] = 1'b1;
+    end
+    case (a)
+      CTRL:         m_ctrl = d & 32'h0000_0FFF;
+      ENT_THR:      m_ent_thr = d & 32'h0000_FFFF;
+      TSCALE:       m_tscale = d & 32'h0000_001F;
+      AGE_TIMEOUT:  m_age_timeout = d;
+      AGE_INTERVAL: m_age_interval = d;
+      CMD: begin
+        if (d[0]) m_flushes++;
+        if (d[1]) begin
+          m_active          = !m_active;
+          m_valid[m_active] = 1'b1;
+        end
+      end
+      default:      ;
+    endcase
+  endfunction
+
+  // Model state changes at the same edges as the design
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      if (evt.rx_pkt) begin
+        m_inflight[m_active]++;
+        m_cnt[RX_PKTS]++;
+        m_cnt[RX_PORT0+int'(evt.rx_port)]++;
+      end
+      if (tree_done) m_inflight[tree_bank]--;
+      if (evt.rx_stall) m_cnt[RX_STALLS]++;
+      if (evt.not_keyed) m_cnt[NOT_KEYED]++;
+      if (evt.no_l4) m_cnt[NO_L4]++;
+      if (evt.parse_err) m_cnt[PARSE_ERR]++;
+      if (evt.late_keep) m_cnt[LATE_KEEP]++;
+      if (evt.len_sat) m_cnt[LEN_SAT]++;
+      if (evt.hit) m_cnt[HITS]++;
+      if (evt.new_flow) m_cnt[NEW_FLOWS]++;
+      if (evt.evicted) m_cnt[EVICTED]++;
+      if (evt.aged) m_cnt[AGED]++;
+      if (evt.flushed) m_cnt[FLUSHED]++;
+      if (evt.ent_low) m_cnt[ENT_LOW]++;
+      if (evt.vrd_out) m_cnt[VERDICTS]++;
+      if (evt.exp_out) m_cnt[EXPORTS]++;
+      if (pend_wr) begin
+        model_write(pend_addr, pend_data);
+        pend_wr = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EVERY-CYCLE CHECKS
+  // ---------------------------------------------------------------------------
+  // Inputs change 1 ns after the edge and outputs are sampled 2 ns before it
+  logic flush_prev = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #8;
+      if (!rst_n) begin
+        check(!pready, "pready high in reset");
+        check(!flush, "flush pulse in reset");
+      end else begin
+        if (psel && penable) check(pready === 1'b1, "pready low in an access phase out of reset");
+        check(cfg.port_mode === m_ctrl[0], "cfg port_mode");
+        check(cfg.key_v6 === m_ctrl[1], "cfg key_v6");
+        check(cfg.ent_m === m_ctrl[3:2], "cfg ent_m");
+        check(cfg.ent_n === m_ctrl[7:4], "cfg ent_n");
+        check(cfg.wexp === m_ctrl[11:8], "cfg wexp");
+        check(cfg.ent_thr === m_ent_thr[15:0], "cfg ent_thr");
+        check(cfg.tscale === m_tscale[4:0], "cfg tscale");
+        check(cfg.bank === m_active, "cfg bank");
+        check(cfg.bank_valid === m_valid[m_active], "cfg bank_valid");
+        check(age_timeout === m_age_timeout, "age_timeout");
+        check(age_interval === m_age_interval, "age_interval");
+        check(!(flush && flush_prev), "flush longer than one cycle");
+        if (node_we) check(psel && penable && pwrite, "node write outside a write access");
+        if (flush) flush_pulses++;
+      end
+      flush_prev = flush;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB DRIVER
+  // ---------------------------------------------------------------------------
+  task automatic step(input int n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // Called 1 ns after an edge, returns 1 ns after the edge that ends the access
+  task automatic apb(input logic [11:0] a, input bit wr, input logic [31:0] d,
+                     input logic [3:0] strb, output logic [31:0] rd, output bit err);
+    bit          e_err;
+    logic [31:0] e_rd;
+    paddr   = a;
+    pwrite  = wr;
+    pwdata  = wr ? d : 32'h0;
+    pstrb   = wr ? strb : 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    forever begin
+      #7;
+      if (pready === 1'b1) break;
+      @(posedge clk);
+      #1;
+    end
+
+    e_err = exp_err(a, wr, d, strb);
+    e_rd  = exp_read(a);
+    rd    = prdata;
+    err   = pslverr;
+    check(
+        pslverr === e_err, $sformatf(
+        "pslverr %0b for %s 0x%03h data 0x%08h strb %h", pslverr, wr ? "write" : "read", a, d, strb
+        ));
+    if (!wr && !e_err && !(is_node(a) && !m_node_known[!m_active][node_of(a)])) begin
+      check(prdata === e_rd, $sformatf("read 0x%03h got 0x%08h expected 0x%08h", a, prdata, e_rd));
+    end
+    if (is_node(a)) begin
+      check(node_rbank === !m_active && node_ridx === 8'((a - NODE_BASE) >> 2), "node read port");
+    end
+    check(node_we === (wr && !e_err && is_node(a)), $sformatf("node_we for 0x%03h", a));
+    if (node_we) begin
+      check(node_bank === !m_active, "node write bank is the shadow bank");
+      check(node_idx === 8'((a - NODE_BASE) >> 2), "node write index");
+      check(node_wdata.leaf === d[31] && node_wdata.fsel === d[19:16] && node_wdata.thr === d[15:0],
+            "node write data");
+    end
+    if (wr && !e_err) begin
+      pend_wr   = 1'b1;
+      pend_addr = a;
+      pend_data = d;
+    end
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic rd(input logic [11:0] a, output logic [31:0] data);
+    bit err;
+    apb(a, 1'b0, '0, 4'h0, data, err);
+  endtask
+
+  task automatic wr(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    bit err;
+    apb(a, 1'b1, d, strb, unused, err);
+  endtask
+
+  // Directed forms that also compare with a value stated in the test
+  task automatic rd_is(input logic [11:0] a, input logic [31:0] expect_value);
+    logic [31:0] data;
+    bit err;
+    apb(a, 1'b0, '0, 4'h0, data, err);
+    check(!err && data === expect_value, $sformatf(
+          "read 0x%03h = 0x%08h, stated 0x%08h", a, data, expect_value));
+  endtask
+
+  task automatic wr_is(input logic [11:0] a, input logic [31:0] d, input bit expect_err,
+                       input logic [3:0] strb = 4'hF);
+    logic [31:0] data;
+    bit err;
+    apb(a, 1'b1, d, strb, data, err);
+    check(err == expect_err, $sformatf(
+          "write 0x%03h 0x%08h strb %h: pslverr %0b, stated %0b", a, d, strb, err, expect_err));
+  endtask
+
+  task automatic rd_err(input logic [11:0] a);
+    logic [31:0] data;
+    bit err;
+    apb(a, 1'b0, '0, 4'h0, data, err);
+    check(err, $sformatf("read 0x%03h not refused", a));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS HELPERS
+  // ---------------------------------------------------------------------------
+  task automatic reset_block(input int cycles = 3);
+    rst_n = 1'b0;
+    step(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic pulse_evt(input kt_evt_t e, input int n = 1);
+    evt = e;
+    step(n);
+    evt = '0;
+  endtask
+
+  task automatic packets(input int n, input logic [1:0] port = 2'd0);
+    kt_evt_t e = '0;
+    e.rx_pkt  = 1'b1;
+    e.rx_port = port;
+    pulse_evt(e, n);
+  endtask
+
+  task automatic tree_out(input logic bank, input int n = 1);
+    tree_done = 1'b1;
+    tree_bank = bank;
+    step(n);
+    tree_done = 1'b0;
+  endtask
+
+  task automatic expect_flush_pulses(input int n);
+    step(3);
+    check(flush_pulses == n, $sformatf("%0d flush pulses, expected %0d", flush_pulses, n));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_values();
+    $display("reset values");
+    rd_is(ID, 32'h4B54_0100);
+    rd_is(CTRL, 32'h0000_0A80);
+    rd_is(ENT_THR, 32'h0);
+    rd_is(TSCALE, 32'h0);
+    rd_is(AGE_TIMEOUT, 32'hFFFF_FFFF);
+    rd_is(AGE_INTERVAL, 32'h0);
+    rd_is(CMD, 32'h0);
+    rd_is(STATUS, 32'h0000_0040);  // idle, sweep running, no bank valid
+    rd_is(OCCUPANCY, 32'h0);
+    rd_is(INFLIGHT, 32'h0);
+    for (int c = 0; c < NumCnt; c++) rd_is(CNT_BASE + 12'(4 * c), 32'h0);
+    init_done = 1'b1;
+    step();
+    rd_is(STATUS, 32'h0000_0041);
+    check(cfg.ent_n == 4'd8 && cfg.wexp == 4'd10 && cfg.ent_m == ENT_M_64 && !cfg.bank_valid,
+          "cfg reset values");
+  endtask
+
+  task automatic test_held_access();
+    $display("access held in reset");
+    rst_n = 1'b0;
+    step();
+    paddr   = CTRL;
+    pwrite  = 1'b1;
+    pwdata  = 32'h0000_0955;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    repeat (4) begin
+      #7;
+      check(pready === 1'b0, "pready low while in reset");
+      check(cfg.ent_n == 4'd8, "write ignored in reset");
+      @(posedge clk);
+      #1;
+    end
+    rst_n = 1'b1;
+    #7;
+    check(pready === 1'b1 && pslverr === 1'b0, "held write completes after reset");
+    pend_wr   = 1'b1;
+    pend_addr = CTRL;
+    pend_data = 32'h0000_0955;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_is(CTRL, 32'h0000_0955);
+    check(cfg.port_mode && cfg.ent_m == ENT_M_128 && cfg.ent_n == 4'd5 && cfg.wexp == 4'd9,
+          "cfg after held write");
+
+    // Read whose access phase is the first cycle out of reset
+    rst_n   = 1'b0;
+    paddr   = ID;
+    pwrite  = 1'b0;
+    pstrb   = 4'h0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    step();
+    rst_n = 1'b1;
+    #7;
+    check(pready === 1'b1 && pslverr === 1'b0 && prdata === 32'h4B54_0100,
+          "first access after reset");
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_is(CTRL, 32'h0000_0A80);
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] v;
+    $display("write and read back");
+    wr_is(CTRL, 32'hFFFF_FC6B, 1'b0);  // reserved bits set
+    rd_is(CTRL, 32'h0000_0C6B);
+    for (int m = 0; m < 3; m++) begin
+      for (int n = 4; n <= 8; n++) begin
+        for (int k = 8; k <= 12; k++) begin
+          v = {$urandom} & 32'hFFFF_F003;
+          v[3:2] = 2'(m);
+          v[7:4] = 4'(n);
+          v[11:8] = 4'(k);
+          wr_is(CTRL, v, 1'b0);
+        end
+      end
+    end
+    rd_is(CTRL, v & 32'hFFF);
+    wr_is(ENT_THR, 32'hFFFF_ABCD, 1'b0);
+    rd_is(ENT_THR, 32'h0000_ABCD);
+    for (int s = 0; s <= 20; s++) wr_is(TSCALE, 32'(s), 1'b0);
+    rd_is(TSCALE, 32'd20);
+    wr_is(TSCALE, 32'hFFFF_FFE5, 1'b0);  // reserved bits ignored, s = 5
+    rd_is(TSCALE, 32'd5);
+    wr_is(AGE_TIMEOUT, 32'h1234_5678, 1'b0);
+    rd_is(AGE_TIMEOUT, 32'h1234_5678);
+    wr_is(AGE_INTERVAL, 32'hDEAD_BEEF, 1'b0);
+    rd_is(AGE_INTERVAL, 32'hDEAD_BEEF);
+    wr_is(CMD, 32'h0, 1'b0);
+    rd_is(CMD, 32'h0);
+    for (int i = 0; i < 20; i++) begin
+      wr(AGE_TIMEOUT, $urandom);
+      wr(AGE_INTERVAL, $urandom);
+      wr(ENT_THR, $urandom);
+      rd(AGE_TIMEOUT, v);
+      rd(AGE_INTERVAL, v);
+      rd(ENT_THR, v);
+    end
+  endtask
+
+  task automatic test_pslverr();
+    logic [11:0] unmapped [$];
+    logic [11:0] read_only[$];
+    logic [31:0] ctrl_now;
+    int          flushes;
+    int          bad_ent_n[5] = '{0, 1, 3, 9, 15};
+    int          bad_wexp [4] = '{0, 7, 13, 15};
+    $display("PSLVERR");
+
+    // Unmapped and unaligned
+    unmapped = '{
+        12'h028,
+        12'h02C,
+        12'h0FC,
+        12'h14C,
+        12'h17C,
+        12'h1FC,
+        12'h200,
+        12'h3FC,
+        12'h7FC,
+        12'h800,
+        12'hBF8,
+        12'hFFC,
+        12'h006,
+        12'h101,
+        12'h402,
+        12'h7FD
+    };
+    foreach (unmapped[i]) begin
+      rd_err(unmapped[i]);
+      wr_is(unmapped[i], 32'h0, 1'b1);
+    end
+
+    // Read-only registers
+    read_only = '{ID, STATUS, OCCUPANCY, INFLIGHT, 12'h100, 12'h104, 12'h120, 12'h148};
+    foreach (read_only[i]) wr_is(read_only[i], 32'hFFFF_FFFF, 1'b1);
+    rd_is(ID, 32'h4B54_0100);
+
+    // Partial strobes
+    wr_is(CTRL, 32'h0000_0A80, 1'b0);
+    wr_is(CTRL, 32'h0000_0955, 1'b1, 4'h7);
+    wr_is(CTRL, 32'h0000_0955, 1'b1, 4'h1);
+    wr_is(CTRL, 32'h0000_0955, 1'b1, 4'h0);
+    wr_is(ENT_THR, 32'h0000_5555, 1'b1, 4'h3);
+    wr_is(AGE_TIMEOUT, 32'h0, 1'b1, 4'hE);
+    wr_is(TSCALE, 32'h3, 1'b1, 4'h1);
+    flushes = flush_pulses;
+    wr_is(CMD, FLUSH, 1'b1, 4'h1);
+    expect_flush_pulses(flushes);
+    wr_is(NODE_BASE, 32'h8000_0001, 1'b1, 4'hB);
+    rd_is(CTRL, 32'h0000_0A80);
+    rd_is(TSCALE, 32'h5);
+
+    // CTRL out of range
+    wr_is(CTRL, 32'h0000_0A8C, 1'b1);  // ENT_M 3
+    foreach (bad_ent_n[i]) wr_is(CTRL, 32'h0000_0A00 | (32'(bad_ent_n[i]) << 4), 1'b1);
+    foreach (bad_wexp[i]) wr_is(CTRL, 32'h0000_0080 | (32'(bad_wexp[i]) << 8), 1'b1);
+    wr_is(CTRL, 32'h0000_0C44, 1'b0);  // ENT_N 4, WEXP 12 at the edges of range
+    wr_is(CTRL, 32'h0000_0880, 1'b0);  // ENT_N 8, WEXP 8
+    rd_is(CTRL, 32'h0000_0880);
+    ctrl_now = 32'h0000_0880;
+
+    // TSCALE range
+    wr_is(TSCALE, 32'd21, 1'b1);
+    wr_is(TSCALE, 32'd31, 1'b1);
+    rd_is(TSCALE, 32'd5);
+
+    // Flush while a flush runs
+    flushes = flush_pulses;
+    wr_is(CMD, FLUSH, 1'b0);
+    expect_flush_pulses(flushes + 1);
+    flush_busy = 1'b1;
+    rd_is(STATUS, 32'h0000_0043);
+    wr_is(CMD, FLUSH, 1'b1);
+    wr_is(CMD, FLUSH | COMMIT, 1'b1);  // neither action happens
+    expect_flush_pulses(flushes + 1);
+    rd_is(STATUS, 32'h0000_0043);
+    flush_busy = 1'b0;
+    step();
+    wr_is(CMD, 32'hFFFF_FFFC, 1'b0);  // reserved bits only
+    expect_flush_pulses(flushes + 1);
+    rd_is(CTRL, ctrl_now);
+  endtask
+
+  task automatic test_tscale_rule();
+    $display("TSCALE change rule");
+    wr_is(TSCALE, 32'd7, 1'b0);
+    for (int cond = 0; cond < 4; cond++) begin
+      occupancy   = (cond == 0) ? 14'd1 : 14'd0;
+      parser_busy = (cond == 1);
+      meta_valid  = (cond == 2);
+      pipe_idle   = (cond != 3);
+      step();
+      check(!empty_idle(), "condition set");
+      wr_is(TSCALE, 32'd8, 1'b1);
+      wr_is(TSCALE, 32'd7, 1'b0);  // current value is accepted
+      wr_is(TSCALE, 32'd21, 1'b1);
+      rd_is(TSCALE, 32'd7);
+      rd_is(STATUS, 32'h0000_0001);
+    end
+    occupancy   = 14'd8192;
+    pipe_idle   = 1'b1;
+    meta_valid  = 1'b0;
+    parser_busy = 1'b0;
+    step();
+    rd_is(OCCUPANCY, 32'd8192);
+    wr_is(TSCALE, 32'd0, 1'b1);
+    occupancy = 14'd0;
+    step();
+    rd_is(STATUS, 32'h0000_0041);
+    wr_is(TSCALE, 32'd0, 1'b0);
+    rd_is(TSCALE, 32'd0);
+  endtask
+
+  task automatic test_banks();
+    logic [31:0] data;
+    bit err;
+    int flushes;
+    $display("program banks");
+    // After reset: bank 0 active, neither valid, shadow is bank 1
+    rd_is(STATUS, 32'h0000_0041);
+    wr_is(NODE_BASE + 12'h000, 32'h0003_1000, 1'b0);
+    wr_is(NODE_BASE + 12'h004, 32'h8000_0025, 1'b0);
+    rd_is(NODE_BASE + 12'h000, 32'h0003_1000);
+    rd_is(NODE_BASE + 12'h004, 32'h8000_0025);
+    wr_is(CMD, COMMIT, 1'b0);
+    rd_is(STATUS, 32'h0000_0055);  // bank 1 active and valid
+    check(cfg.bank && cfg.bank_valid, "cfg after first commit");
+
+    // Bank 0 is now the shadow and starts with unknown contents
+    wr_is(NODE_BASE + 12'h000, 32'h7FF0_FFFF, 1'b0);
+    rd_is(NODE_BASE + 12'h000, 32'h0000_FFFF);
+
+    // Packets on bank 1 do not block the shadow bank
+    packets(3);
+    rd_is(INFLIGHT, 32'h0000_0300);
+    wr_is(NODE_BASE + 12'h3F8, 32'h8000_0033, 1'b0);
+    rd_is(NODE_BASE + 12'h3F8, 32'h8000_0033);
+    wr_is(CMD, COMMIT, 1'b0);  // bank 0 active, bank 1 shadow with 3 in flight
+    rd_is(STATUS, 32'h0000_0079);
+    check(!cfg.bank && cfg.bank_valid, "cfg after second commit");
+
+    wr_is(CMD, COMMIT, 1'b1);
+    wr_is(NODE_BASE + 12'h008, 32'h0, 1'b1);
+    rd_is(NODE_BASE + 12'h004, 32'h8000_0025);  // reads are allowed while busy
+    rd_is(STATUS, 32'h0000_0079);
+
+    // Two leave the tree, one arrives on bank 0 in the same cycle
+    evt.rx_pkt = 1'b1;
+    tree_out(1'b1);
+    evt.rx_pkt = 1'b0;
+    tree_out(1'b1);
+    rd_is(INFLIGHT, 32'h0000_0101);
+    wr_is(CMD, COMMIT, 1'b1);
+    tree_out(1'b1);
+    rd_is(INFLIGHT, 32'h0000_0001);
+    rd_is(STATUS, 32'h0000_0059);
+
+    // Same bank in and out in one cycle keeps the count
+    evt.rx_pkt = 1'b1;
+    tree_out(1'b0, 3);
+    evt.rx_pkt = 1'b0;
+    rd_is(INFLIGHT, 32'h0000_0001);
+
+    // Commit meets a first beat: the packet counts on the old bank (0),
+    // which becomes the busy shadow
+    paddr   = CMD;
+    pwrite  = 1'b1;
+    pwdata  = COMMIT;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable    = 1'b1;
+    evt.rx_pkt = 1'b1;
+    #7;
+    check(pslverr === 1'b0 && cfg.bank === 1'b0, "commit with a first beat");
+    pend_wr   = 1'b1;
+    pend_addr = CMD;
+    pend_data = COMMIT;
+    step();
+    evt.rx_pkt = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    rd_is(INFLIGHT, 32'h0000_0002);
+    rd_is(STATUS, 32'h0000_007D);  // bank 1 active, both valid, shadow busy
+    flushes = flush_pulses;
+    wr_is(CMD, COMMIT, 1'b1);
+    wr_is(CMD, FLUSH | COMMIT, 1'b1);  // no flush either
+    expect_flush_pulses(flushes);
+    tree_out(1'b0, 2);
+    rd_is(STATUS, 32'h0000_005D);
+    apb(CMD, 1'b1, COMMIT, 4'hF, data, err);
+    check(!err, "commit once the shadow drained");
+    rd_is(STATUS, 32'h0000_0059);
+  endtask
+
+  task automatic test_node_window();
+    logic [31:0] v[Nodes];
+    $display("node window");
+    for (int i = 0; i < Nodes; i++) begin
+      v[i] = $urandom;
+      wr_is(NODE_BASE + 12'(4 * i), v[i], 1'b0);
+    end
+    for (int i = 0; i < Nodes; i++) begin
+      rd_is(NODE_BASE + 12'(4 * i), v[i] & 32'h800F_FFFF);
+    end
+    rd_err(12'h7FC);
+    wr_is(12'h7FC, 32'h0, 1'b1);
+  endtask
+
+  task automatic test_counters();
+    kt_evt_t e;
+    $display("counters");
+    // Start from zero counts and an idle tree
+    reset_block();
+    // One event kind at a time, each a different number of times
+    for (int c = RX_STALLS; c < NumCnt; c++) begin
+      e = '0;
+      case (c)
+        RX_STALLS: e.rx_stall = 1'b1;
+        NOT_KEYED: e.not_keyed = 1'b1;
+        NO_L4:     e.no_l4 = 1'b1;
+        PARSE_ERR: e.parse_err = 1'b1;
+        LATE_KEEP: e.late_keep = 1'b1;
+        LEN_SAT:   e.len_sat = 1'b1;
+        HITS:      e.hit = 1'b1;
+        NEW_FLOWS: e.new_flow = 1'b1;
+        EVICTED:   e.evicted = 1'b1;
+        AGED:      e.aged = 1'b1;
+        FLUSHED:   e.flushed = 1'b1;
+        ENT_LOW:   e.ent_low = 1'b1;
+        VERDICTS:  e.vrd_out = 1'b1;
+        EXPORTS:   e.exp_out = 1'b1;
+        default:   ;
+      endcase
+      pulse_evt(e, c);
+      rd_is(CNT_BASE + 12'(4 * c), 32'(c));
+    end
+    for (int p = 0; p < 4; p++) packets(p + 1, 2'(p));
+    rd_is(CNT_BASE + 12'h000, 32'd10);
+    for (int p = 0; p < 4; p++) rd_is(CNT_BASE + 12'(4 * (RX_PORT0 + p)), 32'(p + 1));
+    tree_out(cfg.bank, 10);
+
+    // Read in the cycle of an increment returns the old count
+    e      = '0;
+    e.hit  = 1'b1;
+    evt    = e;
+    paddr  = CNT_BASE + 12'(4 * HITS);
+    pwrite = 1'b0;
+    pstrb  = 4'h0;
+    psel   = 1'b1;
+    step();  // setup phase, HITS 11 -> 12
+    penable = 1'b1;
+    #7;
+    check(prdata === 32'd12, $sformatf("HITS read during increment 0x%08h, stated 12", prdata));
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    evt     = '0;
+    rd_is(CNT_BASE + 12'(4 * HITS), 32'd13);
+
+    // Wrap at 2^32. The count is preset through the hierarchy, because
+    // counting there takes 2^32 cycles.
+    u_dut.cnt_q[HITS] = 32'hFFFF_FFFE;
+    m_cnt[HITS]       = 32'hFFFF_FFFE;
+    rd_is(CNT_BASE + 12'(4 * HITS), 32'hFFFF_FFFE);
+    e     = '0;
+    e.hit = 1'b1;
+    pulse_evt(e, 3);
+    rd_is(CNT_BASE + 12'(4 * HITS), 32'd1);
+  endtask
+
+  // Random events and tree exits against random reads, writes and commits
+  bit traffic_on = 1'b0;
+
+  task automatic traffic();
+    kt_evt_t e;
+    forever begin
+      @(posedge clk);
+      #1;
+      if (!traffic_on) begin
+        evt       = '0;
+        tree_done = 1'b0;
+        break;
+      end
+      e         = kt_evt_t'($bits(kt_evt_t)'($urandom));
+      e.rx_pkt  = ($urandom_range(0, 3) == 0) && (m_inflight[m_active] < 200);
+      evt       = e;
+      tree_done = 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        if (m_inflight[b] > 0 && $urandom_range(0, 2) == 0) begin
+          tree_done = 1'b1;
+          tree_bank = 1'(b);
+        end
+      end
+      occupancy   = ($urandom_range(0, 3) == 0) ? 14'($urandom_range(1, 8192)) : 14'd0;
+      parser_busy = ($urandom_range(0, 3) == 0);
+      meta_valid  = ($urandom_range(0, 3) == 0);
+      pipe_idle   = ($urandom_range(0, 3) != 0);
+      flush_busy  = ($urandom_range(0, 3) == 0);
+    end
+  endtask
+
+  task automatic random_accesses(input int n);
+    logic [11:0] a;
+    logic [31:0] d;
+    logic [ 3:0] s;
+    logic [31:0] data;
+    bit          err;
+    bit          write;
+    for (int i = 0; i < n; i++) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0:       a = 12'(4 * $urandom_range(0, 9));
+        1, 2:    a = CNT_BASE + 12'(4 * $urandom_range(0, NumCnt - 1));
+        3:       a = NODE_BASE + 12'(4 * $urandom_range(0, Nodes));
+        4:       a = CMD;
+        default: a = 12'($urandom);
+      endcase
+      write = $urandom_range(0, 1) == 1;
+      d     = $urandom;
+      if (a == CMD) d = 32'($urandom_range(0, 3));
+      if (a == CTRL) d = d & 32'h0000_0FFF;
+      if (a == TSCALE) d = 32'($urandom_range(0, 22));
+      s = ($urandom_range(0, 7) == 0) ? 4'($urandom) : 4'hF;
+      // An unknown node is written before it is read
+      if (is_node(a) && !write && !m_node_known[!m_active][node_of(a)]) write = 1'b1;
+      apb(a, write, d, s, data, err);
+    end
+  endtask
+
+  task automatic test_random();
+    $display("random traffic");
+    traffic_on = 1'b1;
+    fork
+      traffic();
+    join_none
+    random_accesses(3000);
+    traffic_on = 1'b0;
+    step(2);
+    occupancy   = '0;
+    parser_busy = 1'b0;
+    meta_valid  = 1'b0;
+    pipe_idle   = 1'b1;
+    flush_busy  = 1'b0;
+    step(2);
+    check(flush_pulses == m_flushes, $sformatf(
+          "%0d flush pulses for %0d flushes", flush_pulses, m_flushes));
+  endtask
+
+  task automatic test_reset_in_traffic();
+    $display("reset in traffic");
+    wr(CTRL, 32'h0000_0C47);
+    wr(AGE_TIMEOUT, 32'h10);
+    traffic_on = 1'b1;
+    fork
+      traffic();
+    join_none
+    fork
+      random_accesses(200);
+      begin
+        step(150);
+        #2;
+        rst_n = 1'b0;  // between edges
+        #10;
+        rst_n = 1'b1;
+      end
+    join
+    traffic_on = 1'b0;
+    step(2);
+    // Packets still in flight before the reset are gone from the counts
+    rst_n       = 1'b0;
+    occupancy   = '0;
+    parser_busy = 1'b0;
+    meta_valid  = 1'b0;
+    pipe_idle   = 1'b1;
+    flush_busy  = 1'b0;
+    init_done   = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    test_reset_values();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 256; i++) m_node_known[b][i] = 1'b0;
+    end
+    model_reset();
+    m_flushes = 0;
+    step(3);
+    rst_n = 1'b1;
+    test_reset_values();
+    test_held_access();
+    test_read_write();
+    test_pslverr();
+    test_tscale_rule();
+    test_banks();
+    test_node_window();
+    test_counters();
+    test_random();
+    test_reset_in_traffic();
+    step(5);
+    $display("regs: %0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "register file test failed");
+    $finish;
+  end
+
+endmodule
