@@ -1,0 +1,605 @@
+// Running mean and variance of packet length and inter-arrival time.
+`include "kt_assert.svh"
+
+module kt_feature_alu
+  import kt_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  kt_alu_op_t  op_i,
+    input  kt_stats_t   stats_i,
+    output kt_alu_res_t res_o
+);
+
+  // ---------------------------------------------------------------------------
+  // SCHEDULE
+  // ---------------------------------------------------------------------------
+  // ALU cycle 0 is the cycle op_i is valid. Both features run the same
+  // schedule, length on multiplier A and IAT on multiplier B. The three
+  // products of an op fall in three different slot phases, and each state
+  // loop closes in three cycles, so an op three cycles behind reads its
+  // predecessor's mean at MeanUse and variance at VarUse from a register.
+  localparam int unsigned Last = KT_ALU_LAT;
+  localparam int unsigned MeanUse = 2;  // delta = x - mean, normalized
+  localparam int unsigned MeanMul = 3;  // delta * r
+  localparam int unsigned MeanAdd = 4;  // mean' = mean + delta * r
+  localparam int unsigned MeanOut = 5;  // mean' in a register
+  localparam int unsigned Delta2 = 5;  // delta2 = x - mean', normalized
+  localparam int unsigned VarMul = 8;  // delta * delta2
+  localparam int unsigned VarUse = 9;  // p - var on a common grid
+  localparam int unsigned DiffMul = 10;  // (p - var) * r
+  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, normalized
+  localparam int unsigned Features = 2;  // 0: length, 1: IAT
+
+  if (MeanMul % KT_SLOT == VarMul % KT_SLOT || MeanMul % KT_SLOT == DiffMul % KT_SLOT
+      || VarMul % KT_SLOT == DiffMul % KT_SLOT) begin : g_phase_clash
+    $error("two products of one op share a slot phase");
+  end
+  if (MeanOut - MeanUse != KT_SLOT || Last - VarUse != KT_SLOT || VarAdd + 1 != Last) begin : g_loop
+    $error("a state loop is not one slot long");
+  end
+
+  // ---------------------------------------------------------------------------
+  // WIDTHS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MeanW = KT_MEAN_W;
+  localparam int unsigned SampleW = KT_SAMPLE_W;
+  localparam int unsigned FracW = KT_MEAN_FRAC_W;
+  localparam int unsigned MagW = MeanW;  // |x - mean| < 2^33
+  localparam int unsigned LeadW = 6;
+  localparam int unsigned ManW = 16;  // multiplier operands
+  localparam int unsigned ProdW = 2 * ManW;
+  localparam int unsigned RShiftW = 5;  // r = R * 2^-(15 + shift)
+  localparam int unsigned ExpW = KT_VAR_EXP_W;
+  localparam int unsigned VManW = KT_VAR_MAN_W;
+  localparam int unsigned OffW = 8;  // signed exponent offsets
+  localparam int unsigned BiasW = ExpW + 1;  // exponent before saturation
+  localparam int unsigned Guard = 8;  // bits below the variance result grid
+  localparam int unsigned GridW = VManW + Guard;  // variance sum on that grid
+  localparam int unsigned SumW = GridW + 2;
+  localparam int unsigned ExpMax = (1 << ExpW) - 1;
+
+  typedef struct packed {
+    logic             neg;
+    logic             zero;
+    logic [LeadW-1:0] lead;
+    logic [ManW-1:0]  man;
+  } delta_t;
+
+  // x * 2^17 - mean as sign, lead and a 16-bit mantissa with its top bit set
+  function automatic delta_t delta_of(input logic [SampleW-1:0] sample,
+                                      input logic [MeanW-1:0] mean);
+    delta_t delta;
+    logic [MeanW:0] scaled, above;
+    logic [MagW-1:0] below, magnitude;
+    scaled     = {1'b0, sample, FracW'(0)};
+    above      = scaled - {1'b0, mean};
+    below      = mean - scaled[MagW-1:0];
+    delta.neg  = above[MeanW];
+    delta.zero = (scaled[MeanW-1:0] == mean);
+    magnitude  = delta.neg ? below : above[MagW-1:0];
+    delta.lead = '0;
+    for (int i = 0; i < MagW; i++) begin
+      if (magnitude[i]) begin
+        delta.lead = LeadW'(i);
+      end
+    end
+    delta.man = ManW'({magnitude, (ManW - 1)'(0)} >> delta.lead);
+    return delta;
+  endfunction
+
+  function automatic logic [ExpW-1:0] exp_floor(input logic [ExpW-1:0] exp);
+    return (exp == '0) ? ExpW'(1) : exp;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                valid;
+    kt_alu_kind_e        kind;
+    logic [KT_FWD_W-1:0] fwd;
+    logic [Features-1:0] first;  // c <= 0: mean' = x, var' = 0
+  } ctrl_t;
+
+  ctrl_t ctrl_d, ctrl_q[1:Last];
+  logic [KT_WEXP_W-1:0] wexp;
+  logic [ Features-1:0] exact;
+  logic [1:0] slot_q, slot_now;
+  logic seen_q;  // an op has aligned the slot phase
+
+  // Switch exponent and phase of each feature (length c = P, IAT c = P - 1)
+  always_comb begin
+    wexp = op_i.wexp;
+    if (op_i.wexp < KT_WEXP_W'(KT_WEXP_MIN)) begin
+      wexp = KT_WEXP_W'(KT_WEXP_MIN);
+    end else if (op_i.wexp > KT_WEXP_W'(KT_WEXP_MAX)) begin
+      wexp = KT_WEXP_W'(KT_WEXP_MAX);
+    end
+    ctrl_d.valid = op_i.valid;
+    ctrl_d.kind  = op_i.valid ? op_i.kind : ALU_PASS;
+    ctrl_d.fwd   = op_i.valid ? op_i.fwd : '0;
+    ctrl_d.first = {op_i.count <= KT_CNT_W'(1), op_i.count == '0};
+    exact[0]     = !ctrl_d.first[0] && ((op_i.count >> wexp) == '0);
+    exact[1]     = !ctrl_d.first[1] && ((op_i.count - 1'b1) >> wexp) == '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 1; s <= Last; s++) begin
+        ctrl_q[s] <= '0;
+      end
+    end else begin
+      ctrl_q[1] <= ctrl_d;
+      for (int s = 2; s <= Last; s++) begin
+        ctrl_q[s] <= ctrl_q[s-1];
+      end
+    end
+  end
+
+  // Slot phase, aligned by every op
+  assign slot_now = op_i.valid ? 2'd0 : slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      seen_q <= 1'b0;
+    end else begin
+      slot_q <= (slot_now == 2'd2) ? 2'd0 : slot_now + 2'd1;
+      seen_q <= seen_q || op_i.valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RECIPROCALS, READY AT MeanMul
+  // ---------------------------------------------------------------------------
+  logic [ManW-1:0] recip_man[Features];
+  logic [RShiftW-1:0] recip_shift[Features];
+
+  kt_recip u_recip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (op_i.valid),
+      .count_i    (op_i.count),
+      .wexp_i     (wexp),
+      .len_exact_i(exact[0]),
+      .iat_exact_i(exact[1]),
+      .len_man_o  (recip_man[0]),
+      .len_shift_o(recip_shift[0]),
+      .iat_man_o  (recip_man[1]),
+      .iat_shift_o(recip_shift[1])
+  );
+
+  // ---------------------------------------------------------------------------
+  // SLOT REGISTERS
+  // ---------------------------------------------------------------------------
+  // A value that lives longer than a slot moves once per slot, also through
+  // empty slots. Captured as its op leaves stage C, it sits in element j
+  // during stages C + 1 + 3j to C + 3 + 3j, and the elements past Last are
+  // the forwarding history.
+  function automatic int unsigned slot_of(input int unsigned stage, input int unsigned capture);
+    return (stage - capture - 1) / KT_SLOT;
+  endfunction
+
+  logic [KT_SLOT-1:0] at_phase;  // ops are at the stages of this phase, mod 3
+
+  assign at_phase = KT_SLOT'(1) << slot_now;
+
+  // ---------------------------------------------------------------------------
+  // OP INPUTS
+  // ---------------------------------------------------------------------------
+  logic [SampleW-1:0] sample_q[slot_of(Delta2, 0)+1][Features];
+  logic [MeanW-1:0] stats_mean_q[Features];
+  kt_var_t stats_var_q[slot_of(VarMul, 0)+1][Features];
+
+  always_ff @(posedge clk_i) begin
+    stats_mean_q[0] <= stats_i.len_mean;
+    stats_mean_q[1] <= stats_i.iat_mean;
+    if (at_phase[0]) begin
+      sample_q[0][0]    <= op_i.len;
+      sample_q[0][1]    <= op_i.iat;
+      stats_var_q[0][0] <= stats_i.len_var;
+      stats_var_q[0][1] <= stats_i.iat_var;
+      for (int j = 1; j <= slot_of(Delta2, 0); j++) begin
+        sample_q[j] <= sample_q[j-1];
+      end
+      for (int j = 1; j <= slot_of(VarMul, 0); j++) begin
+        stats_var_q[j] <= stats_var_q[j-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FEATURE DATAPATHS
+  // ---------------------------------------------------------------------------
+  logic [MeanW-1:0] mean_out[Features], mean_prior_out[Features];
+  kt_var_t var_out[Features], var_prior_out[Features];
+  logic [Features-1:0] var_sum_neg, var_sum_high, var_norm_short, var_exp_high;
+
+  for (genvar f = 0; f < Features; f++) begin : g_feature
+    // Slot registers, by capture stage
+    delta_t delta_q[slot_of(VarMul, MeanUse)+1];
+    logic [MeanW-1:0] mean_prior_q[slot_of(Last, MeanUse)+1];
+    logic [ManW-1:0] r_man_q[slot_of(DiffMul, MeanMul)+1];
+    logic [RShiftW-1:0] r_shift_q[slot_of(VarUse, MeanMul)+1];
+    logic [MeanW-1:0] mean_new_q[slot_of(MeanUse + KT_SLOT * KT_FWD_MAX - 1, MeanAdd)+1];
+    delta_t delta2_q;  // Delta2 to VarMul
+    logic signed [OffW-1:0] k_q;  // ld + ld2 - 1, Delta2 + 1 to VarUse
+    logic p_zero_q;
+    logic diff_neg_q;  // VarUse to Last
+    logic [BiasW-1:0] exp0_q;  // G + 51
+    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-diff_shift
+    kt_var_t var_prior_q;
+    kt_var_t var_new_q[slot_of(VarMul + KT_SLOT * KT_FWD_MAX, VarAdd)+1];
+
+    // Registers read one stage later
+    logic [ProdW-1:0] product_q;
+    logic [MeanW-1:0] mean_pre_q;
+    logic signed [OffW-1:0] mean_shift_q;  // increment = product * 2^-(shift - 1)
+    kt_var_t var_pre_q;
+    logic signed [OffW-1:0] u_pre_q;
+    logic [ManW-1:0] diff_q;
+    logic signed [OffW-1:0] var_shift_q;  // vg = f * 2^var_shift
+    logic [GridW-1:0] var_grid_q;
+    logic signed [OffW-1:0] u_cand_q[4];
+    logic signed [OffW-1:0] u_zero_q, u_pass_q;
+    logic signed [OffW-1:0] u_new_q;  // offset of the result against the next op's p
+
+    assign mean_out[f] = mean_new_q[slot_of(Last, MeanAdd)];
+    assign mean_prior_out[f] = mean_prior_q[slot_of(Last, MeanUse)];
+    assign var_out[f] = var_new_q[0];
+    assign var_prior_out[f] = var_prior_q;
+
+    // MULTIPLIER (A for length, B for IAT)
+    // One operand pair per cycle: an op is at MeanMul, VarMul or DiffMul,
+    // never two, because those stages lie in different slot phases.
+    logic [ManW-1:0] mul_a, mul_b;
+    delta_t delta_var;  // its lead is not needed at VarMul
+    logic [LeadW-1:0] lead_var_unused;
+
+    assign delta_var = delta_q[slot_of(VarMul, MeanUse)];
+    assign lead_var_unused = delta_var.lead;
+
+    always_comb begin
+      mul_a = diff_q;
+      mul_b = r_man_q[slot_of(DiffMul, MeanMul)];
+      if (ctrl_q[MeanMul].valid) begin
+        mul_a = delta_q[slot_of(MeanMul, MeanUse)].man;
+        mul_b = recip_man[f];
+      end else if (ctrl_q[VarMul].valid) begin
+        mul_a = delta_var.man;
+        mul_b = delta2_q.man;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      product_q <= mul_a * mul_b;
+    end
+
+    // STAGE 1: MEAN SOURCE FOR fwd OTHER THAN 1
+    always_ff @(posedge clk_i) begin
+      unique case (ctrl_q[1].fwd)
+        KT_FWD_W'(2): mean_pre_q <= mean_new_q[slot_of(1+2*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(3): mean_pre_q <= mean_new_q[slot_of(1+3*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(4): mean_pre_q <= mean_new_q[slot_of(1+4*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(5): mean_pre_q <= mean_new_q[slot_of(1+5*KT_SLOT, MeanAdd)];
+        default:      mean_pre_q <= stats_mean_q[f];
+      endcase
+    end
+
+    // STAGE MeanUse: delta = x - mean
+    logic [MeanW-1:0] mean_in;
+
+    localparam int unsigned MeanNext = slot_of(MeanUse + KT_SLOT, MeanAdd);  // fwd = 1
+
+    assign mean_in = (ctrl_q[MeanUse].fwd == KT_FWD_W'(1)) ? mean_new_q[MeanNext] : mean_pre_q;
+
+    always_ff @(posedge clk_i) begin
+      if (at_phase[MeanUse%KT_SLOT]) begin
+        delta_q[0] <= delta_of(sample_q[slot_of(MeanUse, 0)][f], mean_in);
+        mean_prior_q[0] <= mean_in;
+        for (int j = 1; j <= slot_of(VarMul, MeanUse); j++) begin
+          delta_q[j] <= delta_q[j-1];
+        end
+        for (int j = 1; j <= slot_of(Last, MeanUse); j++) begin
+          mean_prior_q[j] <= mean_prior_q[j-1];
+        end
+      end
+    end
+
+    // STAGE MeanMul: delta * r on the multiplier, increment shift alongside
+    always_ff @(posedge clk_i) begin
+      mean_shift_q <= OffW'(recip_shift[f]) + OffW'(29) - OffW'(delta_q[0].lead);
+      if (at_phase[MeanMul%KT_SLOT]) begin
+        r_man_q[0]   <= recip_man[f];
+        r_shift_q[0] <= recip_shift[f];
+        for (int j = 1; j <= slot_of(DiffMul, MeanMul); j++) begin
+          r_man_q[j] <= r_man_q[j-1];
+        end
+        for (int j = 1; j <= slot_of(VarUse, MeanMul); j++) begin
+          r_shift_q[j] <= r_shift_q[j-1];
+        end
+      end
+    end
+
+    // STAGE MeanAdd: mean' = mean +- round(|delta| * r)
+    logic [  MeanW:0] half_step;  // |delta| * r in units of 2^-18
+    logic [MeanW+1:0] mean_sum;
+    logic [MeanW-1:0] mean_next, mean_prior;
+    logic [SampleW-1:0] sample_add;
+    logic delta_neg;
+    logic mean_sum_unused;  // carry out and the dropped half
+
+    assign mean_prior = mean_prior_q[slot_of(MeanAdd, MeanUse)];
+    assign sample_add = sample_q[slot_of(MeanAdd, 0)][f];
+    assign half_step = (mean_shift_q < 0) ? (MeanW + 1)'({product_q, 1'b0})
+        : (MeanW + 1)'(product_q >> mean_shift_q);
+    assign delta_neg = delta_q[slot_of(MeanAdd, MeanUse)].neg;
+    assign mean_sum = {1'b0, mean_prior, 1'b0} + 1'b1
+        + (delta_neg ? {1'b1, ~half_step} : {1'b0, half_step});
+    assign mean_sum_unused = ^{mean_sum[MeanW+1], mean_sum[0]};
+
+    always_comb begin
+      mean_next = mean_sum[MeanW:1];
+      if (ctrl_q[MeanAdd].kind == ALU_PASS) begin
+        mean_next = mean_prior;
+      end else if (ctrl_q[MeanAdd].kind == ALU_INIT) begin
+        mean_next = (f == 0) ? {sample_add, FracW'(0)} : '0;
+      end else if (ctrl_q[MeanAdd].first[f]) begin
+        mean_next = {sample_add, FracW'(0)};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (at_phase[MeanAdd%KT_SLOT]) begin
+        mean_new_q[0] <= mean_next;
+        for (int j = 1; j < $size(mean_new_q); j++) begin
+          mean_new_q[j] <= mean_new_q[j-1];
+        end
+      end
+    end
+
+    // STAGE Delta2: delta2 = x - mean', then the exponent of p
+    logic [LeadW-1:0] lead_mid;
+    logic zero_mid;
+
+    assign lead_mid = delta_q[slot_of(Delta2+1, MeanUse)].lead;
+    assign zero_mid = delta_q[slot_of(Delta2+1, MeanUse)].zero;
+
+    always_ff @(posedge clk_i) begin
+      if (at_phase[Delta2%KT_SLOT]) begin
+        delta2_q <= delta_of(sample_q[slot_of(Delta2, 0)][f], mean_new_q[slot_of(Delta2, MeanAdd)]);
+      end
+      if (at_phase[(Delta2+1)%KT_SLOT]) begin
+        k_q      <= OffW'(lead_mid) + OffW'(delta2_q.lead) - OffW'(1);
+        p_zero_q <= zero_mid || delta2_q.zero;
+      end
+    end
+
+    // STAGE VarMul: delta * delta2 on the multiplier. Variance source for
+    // fwd other than 1, with its offset u = max(e, 1) - k against p.
+    kt_var_t var_pre;
+
+    always_comb begin
+      unique case (ctrl_q[VarMul].fwd)
+        KT_FWD_W'(2): var_pre = var_new_q[slot_of(VarMul+2*KT_SLOT, VarAdd)];
+        KT_FWD_W'(3): var_pre = var_new_q[slot_of(VarMul+3*KT_SLOT, VarAdd)];
+        KT_FWD_W'(4): var_pre = var_new_q[slot_of(VarMul+4*KT_SLOT, VarAdd)];
+        KT_FWD_W'(5): var_pre = var_new_q[slot_of(VarMul+5*KT_SLOT, VarAdd)];
+        default:      var_pre = stats_var_q[slot_of(VarMul, 0)][f];
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      var_pre_q <= var_pre;
+      u_pre_q   <= $signed(OffW'(exp_floor(var_pre.exp))) - k_q;
+    end
+
+    // STAGE VarUse: p - var on the grid of the larger, and the result grid
+    kt_var_t var_in;
+    logic signed [OffW-1:0] u;
+    logic p_short, align_var, keep_var_grid;
+    logic [ManW-1:0] p_al, v_al, diff_neg;
+    logic [ManW:0] diff_pos;
+    logic [OffW:0] grid_test;  // its sign tells which grid
+    logic [BiasW-1:0] exp0;
+    logic signed [OffW-1:0] var_shift;
+    logic [RShiftW-1:0] diff_shift, r_shift;
+
+    localparam int unsigned VarNext = slot_of(VarUse + KT_SLOT, VarAdd);  // fwd = 1
+
+    assign var_in = (ctrl_q[VarUse].fwd == KT_FWD_W'(1)) ? var_new_q[VarNext] : var_pre_q;
+    assign u = (ctrl_q[VarUse].fwd == KT_FWD_W'(1)) ? u_new_q : u_pre_q;
+    assign p_short = !product_q[ProdW-1];  // p has its lead one place below the bound
+    assign r_shift = r_shift_q[slot_of(VarUse, MeanMul)];
+    assign align_var = p_zero_q || !u[OffW-1];  // difference grid from var
+
+    assign p_al = p_zero_q ? '0 : (product_q[ProdW-1-:ManW] >> (align_var ? u : '0));
+    assign v_al = var_in.man[VManW-1-:ManW] >> (align_var ? '0 : -u);
+    assign diff_pos = {1'b0, p_al} - {1'b0, v_al};
+    assign diff_neg = v_al - p_al;
+
+    // T = A + 1 unless r * p sets a higher grid
+    assign grid_test = {u[OffW-1], u} + (OffW + 1)'(r_shift) + (OffW + 1)'(p_short) - (OffW + 1)'(1);
+    assign keep_var_grid = p_zero_q || !grid_test[OffW];
+
+    always_comb begin
+      if (keep_var_grid) begin
+        exp0       = BiasW'(exp_floor(var_in.exp)) + BiasW'(1);
+        var_shift  = OffW'(7);
+        diff_shift = RShiftW'(4) + r_shift + (align_var ? '0 : RShiftW'(u));
+      end else begin
+        exp0       = BiasW'(k_q + OffW'(2) - OffW'(r_shift) - OffW'(p_short));
+        var_shift  = u + OffW'(p_short) + OffW'(r_shift) + OffW'(6);
+        diff_shift = RShiftW'(5) - RShiftW'(p_short);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      diff_q      <= diff_pos[ManW] ? diff_neg : diff_pos[ManW-1:0];
+      var_shift_q <= var_shift;
+      if (at_phase[VarUse%KT_SLOT]) begin
+        diff_neg_q   <= diff_pos[ManW];
+        exp0_q       <= exp0;
+        diff_shift_q <= diff_shift;
+        var_prior_q  <= var_in;
+      end
+    end
+
+    // STAGE DiffMul: (p - var) * r on the multiplier, var onto the result grid
+    // with the rounding half, exponent and offset candidates for the next op
+    logic [GridW-1:0] var_grid;
+    logic signed [OffW-1:0] k_next;
+
+    assign k_next = k_q;  // the op now at DiffMul - KT_SLOT
+    assign var_grid = (var_shift_q < 0) ? GridW'(var_prior_q.man >> -var_shift_q)
+        : GridW'({var_prior_q.man, 7'b0} >> (OffW'(7) - var_shift_q));
+
+    always_ff @(posedge clk_i) begin
+      var_grid_q <= var_grid + GridW'(1 << (Guard - 1));
+      for (int s = 0; s < 4; s++) begin
+        logic [BiasW-1:0] exp_s;
+        exp_s = exp0_q - BiasW'(s);
+        u_cand_q[s] <= $signed(OffW'(exp_s)) - k_next;
+      end
+      u_zero_q <= OffW'(1) - k_next;
+      u_pass_q <= $signed(OffW'(exp_floor(var_prior_q.exp))) - k_next;
+    end
+
+    // STAGE VarAdd: var' = var + (p - var) * r, rounded and normalized
+    logic [GridW-1:0] diff_grid;
+    logic [ SumW-1:0] var_sum;
+    logic [VManW-1:0] grid_man, norm_man;
+    logic [1:0] lead_shift, norm_shift;
+    logic [BiasW-1:0] exp_out;
+    kt_var_t var_next;
+    logic signed [OffW-1:0] u_next;
+    logic [Guard-1:0] var_sum_unused;  // below the result grid
+
+    assign diff_grid = GridW'(product_q >> diff_shift_q);
+    assign var_sum = diff_neg_q ? {2'b0, var_grid_q} - {2'b0, diff_grid}
+        : {2'b0, var_grid_q} + {2'b0, diff_grid};
+    assign grid_man = var_sum[GridW-1:Guard];
+    assign var_sum_unused = var_sum[Guard-1:0];
+
+    // Shift by up to three places, fewer near the bottom of the range
+    always_comb begin
+      if (grid_man[VManW-1]) lead_shift = 2'd0;
+      else if (grid_man[VManW-2]) lead_shift = 2'd1;
+      else if (grid_man[VManW-3]) lead_shift = 2'd2;
+      else lead_shift = 2'd3;
+      norm_shift = lead_shift;
+      if (BiasW'(lead_shift) >= exp0_q) begin
+        norm_shift = 2'(exp0_q - BiasW'(1));
+      end
+      norm_man = grid_man << norm_shift;
+      exp_out  = exp0_q - BiasW'(norm_shift);
+
+      var_next = '{exp: ExpW'(exp_out), man: norm_man};
+      u_next   = u_cand_q[norm_shift];
+      if (!norm_man[VManW-1]) begin
+        var_next.exp = '0;
+        u_next = u_zero_q;
+      end
+
+      if (ctrl_q[VarAdd].kind == ALU_PASS) begin
+        var_next = var_prior_q;
+        u_next   = u_pass_q;
+      end else if (ctrl_q[VarAdd].kind == ALU_INIT || ctrl_q[VarAdd].first[f]) begin
+        var_next = '0;
+        u_next   = u_zero_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      u_new_q <= u_next;
+      if (at_phase[VarAdd%KT_SLOT]) begin
+        var_new_q[0] <= var_next;
+        for (int j = 1; j < $size(var_new_q); j++) begin
+          var_new_q[j] <= var_new_q[j-1];
+        end
+      end
+    end
+
+    // delta2 is zero or has the sign of delta, so p is never negative
+    `KT_ASSERT(delta2_sign,
+               ctrl_q[VarMul].valid && ctrl_q[VarMul].kind == ALU_UPDATE |->
+               delta2_q.zero || delta_var.zero || delta2_q.neg == delta_var.neg)
+
+    assign var_sum_neg[f] = var_sum[SumW-1];
+    assign var_sum_high[f] = var_sum[GridW];
+    assign var_exp_high[f] = norm_man[VManW-1] && exp_out > BiasW'(ExpMax);
+    assign var_norm_short[f] = grid_man != '0 && grid_man[VManW-1-:4] == '0 && exp0_q > BiasW'(3);
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESULT
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    res_o.valid          = ctrl_q[Last].valid;
+    res_o.stats.len_mean = mean_out[0];
+    res_o.stats.len_var  = var_out[0];
+    res_o.stats.iat_mean = mean_out[1];
+    res_o.stats.iat_var  = var_out[1];
+    res_o.prior.len_mean = mean_prior_out[0];
+    res_o.prior.len_var  = var_prior_out[0];
+    res_o.prior.iat_mean = mean_prior_out[1];
+    res_o.prior.iat_var  = var_prior_out[1];
+    res_o.len_mean_code  = mean_out[0][MeanW-1-:KT_SAMPLE_W];
+    res_o.len_var_code   = {var_out[0].exp, var_out[0].man[VManW-2-:(KT_SAMPLE_W-ExpW)]};
+    res_o.iat_mean_code  = mean_out[1][MeanW-1-:KT_SAMPLE_W];
+    res_o.iat_var_code   = {var_out[1].exp, var_out[1].man[VManW-2-:(KT_SAMPLE_W-ExpW)]};
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Issue history for the checks below, kept apart from the pipeline
+  localparam int unsigned Seen = KT_SLOT * KT_FWD_MAX;
+  logic [Seen:1] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[Seen-1:1], op_i.valid};
+    end
+  end
+
+  `KT_ASSERT(latency, op_i.valid |-> ##(KT_ALU_LAT) res_o.valid)
+  `KT_ASSERT(no_stray_result, res_o.valid |-> issued_q[KT_ALU_LAT])
+  for (genvar d = 1; d <= KT_FWD_MAX; d++) begin : g_fwd_check
+    `KT_ASSERT(fwd_source_valid, op_i.valid && op_i.fwd == KT_FWD_W'(d) |-> issued_q[KT_SLOT*d])
+  end
+`endif
+  `KT_ASSERT(one_op_per_slot, op_i.valid |-> !ctrl_q[1].valid && !ctrl_q[2].valid)
+  `KT_ASSERT(op_on_phase, op_i.valid && seen_q |-> slot_q == 2'd0)
+  `KT_ASSERT(fwd_range, op_i.valid |-> op_i.fwd <= KT_FWD_W'(KT_FWD_MAX))
+  `KT_ASSERT(one_product_per_cycle, $onehot0({ctrl_q[MeanMul].valid, ctrl_q[VarMul].valid,
+                                              ctrl_q[DiffMul].valid}))
+  `KT_ASSERT_KNOWN(res_valid_known, res_o.valid)
+  for (genvar d = 0; d <= KT_FWD_MAX; d++) begin : g_cover_fwd
+    `KT_COVER(fwd, op_i.valid && op_i.fwd == KT_FWD_W'(d))
+  end
+  `KT_ASSERT(res_known, res_o.valid |-> !$isunknown(res_o))
+
+  for (genvar f = 0; f < Features; f++) begin : g_check
+    logic update;
+    assign update = ctrl_q[VarAdd].valid && ctrl_q[VarAdd].kind == ALU_UPDATE
+        && !ctrl_q[VarAdd].first[f];
+    `KT_ASSERT(r_below_one, ctrl_q[MeanMul].valid |-> recip_shift[f] >= RShiftW'(1))
+    `KT_ASSERT(var_not_negative, update |-> !var_sum_neg[f])
+    `KT_ASSERT(var_in_grid, update |-> !var_sum_high[f])
+    `KT_ASSERT(var_norm_in_reach, update |-> !var_norm_short[f])
+    `KT_ASSERT(var_exp_in_range, update |-> !var_exp_high[f])
+    `KT_ASSERT(var_normalized, res_o.valid |-> (var_out[f].exp != '0) == var_out[f].man[VManW-1])
+
+    // Normalization shifts and results below 2^-31
+    for (genvar n = 0; n < 4; n++) begin : g_cover_shift
+      `KT_COVER(norm_shift, update && g_feature[f].norm_shift == 2'(n))
+    end
+    `KT_COVER(denormal, update && g_feature[f].grid_man != '0 && !g_feature[f].norm_man[VManW-1])
+  end
+
+endmodule
