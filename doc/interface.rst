@@ -83,10 +83,11 @@ Packet stream
 -------------
 
 ``m_pkt`` carries every accepted beat with the same data, keep, user and last
-values, in the same order, through a two-entry register slice. The block
-produces a verdict only after the first six beats of a packet (or all of it, if
-shorter) have been accepted by ``m_pkt``. A consumer must therefore never hold
-``m_pkt`` waiting for the verdict of the packet it is receiving.
+values, in the same order, through a two-entry register slice. A packet's
+verdict can depend on its first six beats, and beats enter the block only while
+that slice has room. A consumer must therefore never hold ``m_pkt`` waiting for
+the verdict of the packet it is receiving. A verdict may leave before the beats
+of its packet have left ``m_pkt``.
 
 Verdict stream
 --------------
