@@ -1,0 +1,181 @@
+=================
+Microarchitecture
+=================
+
+This note describes how the RTL meets the interface specification. It is
+written for the designers of the block and for the engineers who verify or
+lay it out. The block runs on one clock at 480 MHz (2.083 ns). Every stage
+holds at most one 32-bit add or one 16x16 multiply, because at the slow corner
+a 32-bit add takes about 1.1 ns and a multiply about 1.5 ns.
+
+Block diagram
+=============
+
+::
+
+   s_axis --> kt_rx_parser ---------------------------------------> m_pkt
+                  |  kt_meta_t (433 bits)
+                  v
+              kt_meta_fifo (8)
+                  |  one op per 3-cycle slot
+                  v
+      kt_entropy <-- kt_update_pipe <--> kt_flow_table (4 ways x 2,048 x 192)
+           |            |    ^    ^
+           +----------->|    |    +---- kt_flow_scanner (sweep, aging, flush)
+                        |    +--------- kt_feature_alu + kt_recip
+                        v
+                     kt_tree (8 stages, 2 banks)
+                        |
+                        v
+                     kt_verdict (16) --> m_vrd     kt_export (8) --> m_exp
+   APB --> kt_regs: configuration, banks, node window, counters, status
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Job
+   * - kt_rx_parser, kt_rx_window, kt_rx_crc
+     - Forwards every beat to ``m_pkt`` through ``kt_axis_slice``. Parses the
+       headers in a pipeline that never stalls once a beat is accepted,
+       captures the payload window by rotating each beat by the payload offset
+       modulo 32, and forms the CRC-32 set index and CRC-32C tag as fixed XOR
+       trees over the 38-byte key. Enforces the admission limit on first
+       beats.
+   * - kt_meta_fifo
+     - Eight records on ``kt_fifo``. The admission limit keeps at most four
+       records queued or in construction.
+   * - kt_update_pipe
+     - Slot grid, issue rule and credits, the in-flight record window, the set
+       bypass, victim choice, writeback, export formation, occupancy and the
+       tree input.
+   * - kt_flow_table
+     - Four way RAMs on ``kt_ram_sp`` (five 2048x39 macros each), tag compare
+       and idle-first victim choice on the bypassed view.
+   * - kt_flow_scanner
+     - Reset sweep, aging walk, flush walk, and the slot owed to the scanner.
+   * - kt_feature_alu, kt_recip
+     - Welford and exponential updates of the four statistics on two 16x16
+       multipliers, state forwarding by slot distance, tree codes.
+   * - kt_entropy, kt_entropy_table
+     - Approximate entropy of the payload window in a 12-stage pipeline.
+   * - kt_tree, kt_tree_stage
+     - One stage per level, both banks on flops, node read-back port.
+   * - kt_verdict, kt_export
+     - Output FIFOs on ``kt_fifo``. Each record that leaves returns one credit
+       to the update pipeline.
+   * - kt_regs
+     - APB4 register file, per-bank in-flight counts and commit rules,
+       counters.
+
+Operation timeline
+==================
+
+A free-running counter divides time into slots of three cycles. An operation
+issues only in phase 0 of a slot (c0) and then advances one stage per cycle
+without stalling, so every unit sees it at a fixed offset.
+
+=======  ====================================================================
+Cycle    Work
+=======  ====================================================================
+c0       Issue. A packet issues when the record queue has a head, one verdict
+         and one export credit are free, and the scanner is not owed a slot.
+         Otherwise a pending scanner operation issues with an export credit.
+         All four way RAMs are read. The entropy unit starts on the record.
+c1       RAM data arrives. Each way is overlaid with the newest valid bit,
+         tag, count and last arrival of any of the five older operations in
+         flight on the same set. Tag match and idle time per way.
+c2       Hit way, or lowest invalid way, or largest idle time (ties to the
+         lowest way). Aging and flush decisions. Saturating count, IAT, phase
+         flag. An operation that will not export returns its export credit.
+c3       The feature ALU receives the operation, its sample values, the
+         count, and the slot distance of the newest older operation on the
+         same (set, way), or the RAM state when there is none.
+c12      The entropy result is captured.
+c15      The ALU delivers the new state and the state it started from.
+         Writeback entry, export record and tree input are formed.
+c16      Writeback of one way (phase 1). Export push and tree input.
+c24      Verdict pushed into the verdict FIFO (tree latency 8).
+=======  ====================================================================
+
+The RAMs are single-port. Reads happen only in phase 0 and writes only in
+phase 1, so they never meet. The sweep after reset writes all four ways of
+one set per cycle before the first operation issues.
+
+In-flight window
+================
+
+An older operation is in flight for a younger one when its writeback (c16)
+comes at or after the younger one's RAM read (c0). With a slot of three
+cycles that is up to five slots back. The window holds, per slot and not per
+operation, the set, way, tag, valid bit, count and arrival time that the
+operation writes. The bypass at c1 takes the newest of them for each way, so
+two packets of a new flow insert it once, and an aging operation never evicts
+a flow that a packet in flight has just touched.
+
+The four statistics are forwarded inside the feature ALU. The update
+pipeline tells the ALU the distance in slots to the newest older operation on
+the same (set, way). The ALU takes each statistic from that operation at the
+cycle it needs it: from the result register when the distance is one slot, and
+from a short history of results, moved once per slot, for distances two to
+five. The export of a victim uses the state the evicting operation started
+from, which is that forwarded state, so it includes every update before the
+eviction.
+
+Feature ALU schedule
+====================
+
+Cycle 0 is the cycle the operation reaches the ALU (c3). Both features follow
+the same schedule, the length feature on multiplier A and the IAT feature on
+multiplier B.
+
+=====  ======================================================================
+Cycle  Work
+=====  ======================================================================
+0-2    Reciprocal: seed table entry, Newton step as two shift-and-add trees
+2      Mean read (forwarding source chosen at 1)
+3      Product delta x r (slot phase 0)
+4-5    New mean added and registered. The mean recurrence is cycles 2 to 5.
+5      delta2 formed
+8      Product delta x delta2 (slot phase 2)
+9      Variance read, grid alignment
+10     Product (p - var) x r (slot phase 1)
+11     Add and normalize (a shift of at most three places)
+12     Result. The variance recurrence is cycles 9 to 12.
+=====  ======================================================================
+
+Each multiplier takes the three products of one operation in three different
+slot phases, so operations in consecutive slots never compete for a
+multiplier. The result grid follows from the leading-one positions of the old
+variance, the product and the weight, which the stored format gives exactly.
+A stored, forwarded or exported variance is therefore always normalized, and
+its 16-bit tree code is monotonic.
+
+Storage
+=======
+
+=======================  ============================  =====================
+Item                     Size                          Implementation
+=======================  ============================  =====================
+Flow table               4 x 2,048 x 192 bits          20 macros, 2048x39
+Record queue             8 x 433 bits                  flops
+Tree programs            2 x 255 x 21 bits             flops
+Verdict FIFO             16 x 64 bits                  flops
+Export FIFO              8 x 256 bits                  flops
+Entropy table            1,024 x 17 bits               constant logic
+=======================  ============================  =====================
+
+Latency
+=======
+
+With outputs ready, a packet's verdict leaves at most 64 cycles after its
+first beat is accepted. The path is the parser (record formed by the sixth
+beat at the latest, plus its pipeline), the record queue, the wait for a slot
+(at most 2 cycles), up to three records ahead (9 cycles), a forced scanner slot
+(3 cycles), issue to tree input (16 cycles), the tree (8 cycles) and the
+verdict FIFO. The admission limit of four records bounds the queue term.
+Measured figures are in the README.
