@@ -16,12 +16,12 @@ module kt_ram_sp #(
   output logic [Width-1:0] rdata_o
 );
 
+`ifdef KT_MACROS
   localparam int unsigned MacroBits = 4096;
   localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned Tiles = (Width + MacroWidth - 1) / MacroWidth;
 
-`ifdef KT_MACROS
   if (Depth * Width > MacroBits && Depth == MacroDepth) begin : g_macro
     logic [Tiles*MacroWidth-1:0] wdata_pad, rdata_pad;
 
