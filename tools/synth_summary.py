@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+MACRO = "fakeram7_2048x39"
+MACROS_EXPECTED = 20
+ALU_MODULE = "kt_feature_alu"
+PRODUCTS_EXPECTED = 2
+PRODUCT_WIDTH = 16
+WIDE_FANOUT = 16
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    return path.read_text()
+
+
+def need(pattern, text, what, flags=0):
+    match = re.search(pattern, text, flags)
+    if not match:
+        raise Missing(f"no {what} found")
+    return match
+
+
+def short(pin):
+    """Register or port name without its cell tag and pin."""
+    pin = re.sub(r"\$_[A-Za-z0-9_]+/[A-Z]+$", "", pin)
+    return pin
+
+
+def unit_of(name):
+    return re.split(r"[./]", name, 1)[0] if name.startswith("u_") else "(ports)"
+
+
+# ---------------------------------------------------------------------------
+# CELL USAGE
+# ---------------------------------------------------------------------------
+def cell_usage(text):
+    """Per module: own cells, own area, cell counts by type and submodules."""
+    modules = {}
+    parts = re.split(r"^=== (.+?) ===$", text, flags=re.M)
+    for name, body in zip(parts[1::2], parts[2::2]):
+        if name == "design hierarchy":
+            continue
+        total = need(r"^\s*(\d+)\s+([\d.]+) cells$", body, f"cell total of {name}", re.M)
+        types = {}
+        for count, area, cell in re.findall(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$", body, re.M):
+            types[cell] = (int(count), float(area))
+        subs = {m: int(c) for c, m in re.findall(r"^\s*(\d+)\s+-\s+(\S+)$", body, re.M)
+                if m not in ("ports", "port", "submodules")}
+        modules[name] = {
+            "cells": int(total.group(1)),
+            "area": float(total.group(2)),
+            "types": types,
+            "subs": subs,
+        }
+    if not modules:
+        raise Missing("no module in the cell usage")
+    return modules
+
+
+def flops_of(types):
+    return sum(count for cell, (count, _) in types.items() if cell.startswith("DFF"))
+
+
+def latches_of(types):
+    return sum(count for cell, (count, _) in types.items() if cell.startswith(("DHL", "DLL")))
+
+
+def rollup(modules, name, memo):
+    if name in memo:
+        return memo[name]
+    own = modules[name]
+    total = {
+        "cells": own["cells"],
+        "area": own["area"],
+        "flops": flops_of(own["types"]),
+        "macros": own["types"].get(MACRO, (0, 0.0))[0],
+        "macro_area": own["types"].get(MACRO, (0, 0.0))[1],
+    }
+    for sub, count in own["subs"].items():
+        if sub not in modules:
+            raise Missing(f"submodule {sub} of {name} has no cell usage")
+        below = rollup(modules, sub, memo)
+        for key in total:
+            total[key] += count * below[key]
+    memo[name] = total
+    return total
+
+
+def top_instances(netlist, modules, top):
+    """Instance name of each module that the top places."""
+    body = need(rf"^module {re.escape(top)}\(.*?^endmodule", netlist, f"module {top}",
+                re.M | re.S).group(0)
+    found = {}
+    for module, instance in re.findall(r"^\s+(\S+)\s+(\\?\S+)\s*\($", body, re.M):
+        if module in modules:
+            found[instance.lstrip("\\")] = module
+    return found
+
+
+# ---------------------------------------------------------------------------
+# PATHS
+# ---------------------------------------------------------------------------
+def paths_of(text):
+    paths = []
+    for block in re.split(r"^(?=Endpoint )", text, flags=re.M):
+        head = re.match(r"Endpoint (\S+), slack (\S+)\nStartpoint (\S+),", block)
+        if not head:
+            continue
+        rows = re.findall(
+            r"^\s+([-\d.]+)\s+([-\d.]+)\s+[v^]\s+(\d+)\s+[-\d.]+\s+[-\d.]+\s+\S+ -> \S+ \((\S+)\)",
+            block, re.M)
+        cells = [cell for _, _, _, cell in rows]
+        paths.append({
+            "end": head.group(1),
+            "slack": float(head.group(2)),
+            "start": head.group(3),
+            "cells": len(cells) - 1,  # the launching register is not logic
+            "adders": sum(1 for cell in cells if cell.startswith(("FA", "HA", "MAJ"))),
+            "wide": sum(float(delay) for delay, _, fanout, _ in rows if int(fanout) > WIDE_FANOUT),
+        })
+    return paths
+
+
+# ---------------------------------------------------------------------------
+# PRODUCTS IN THE WORD-LEVEL REFERENCE
+# ---------------------------------------------------------------------------
+def products_of(reference):
+    design = json.loads(reference)
+    products = []
+    for module in design["modules"].values():
+        names = defaultdict(list)
+        for net, info in module.get("netnames", {}).items():
+            for index, bit in enumerate(info["bits"]):
+                if isinstance(bit, int):
+                    names[bit].append(net)
+        for cell in module["cells"].values():
+            if cell["type"] != "$mul":
+                continue
+            pins = cell["connections"]
+            if all(isinstance(bit, str) for bit in pins["A"]) or \
+               all(isinstance(bit, str) for bit in pins["B"]):
+                continue  # a constant factor is a shift-add, not a multiplier
+            scopes = defaultdict(int)
+            for bit in pins["A"] + pins["B"] + pins["Y"]:
+                for net in names.get(bit, []) if isinstance(bit, int) else []:
+                    if "." in net:
+                        scopes[net.rsplit(".", 1)[0]] += 1
+            scope = max(scopes, key=lambda s: (s.count("."), scopes[s])) if scopes else "(top)"
+            products.append({
+                "scope": scope,
+                "a": len(pins["A"]),
+                "b": len(pins["B"]),
+                "y": len(pins["Y"]),
+            })
+    return products
+
+
+# ---------------------------------------------------------------------------
+# MAIN
+# ---------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(
+        description="Print the figures of make synth; fail on a missing report or a failed check.")
+    parser.add_argument("folder", type=Path)
+    parser.add_argument("--write", type=Path, help="also write the summary here")
+    parser.add_argument("--top", default="kt_top")
+    args = parser.parse_args()
+    out = args.folder
+    lines = []
+    failed = []
+    checks = []
+
+    def say(text=""):
+        lines.append(text)
+
+    def check(ok, text):
+        say(f"  [{'pass' if ok else 'FAIL'}] {text}")
+        checks.append(text)
+        if not ok:
+            failed.append(text)
+
+    try:
+        # Timing
+        log = read(out / "synth.log")
+        note = need(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                    r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", log,
+                    "FLOW-040 note in synth.log")
+        estimate_slack = int(note.group(6)) * (1 if note.group(5) == "met with" else -1)
+        period = int(note.group(4))
+        results = read(out / "results.txt")
+        wns = float(need(r"^worst slack (\S+)$", results, "worst slack", re.M).group(1))
+        tns = float(need(r"^total negative slack (\S+)$", results, "total negative slack",
+                         re.M).group(1))
+        cells = int(need(r"^cells (\d+)$", results, "cell count", re.M).group(1))
+        registers = int(need(r"^registers (\d+)$", results, "register count", re.M).group(1))
+        area = float(need(r"^area (\S+)$", results, "area", re.M).group(1))
+        failing = [
+            (m.group(1), float(m.group(2)), m.group(3))
+            for m in re.finditer(r"^Endpoint (\S+), slack (\S+), from (\S+)$",
+                                 read(out / "failing.txt"), re.M)
+        ]
+        paths = paths_of(read(out / "group_paths.txt"))
+        unit_slack = {}
+        for unit, body in re.findall(r"^Unit (\S+)\n(.*?)(?=^Unit |\Z)", read(out / "unit_slack.txt"),
+                                     re.M | re.S):
+            worst = re.search(r"^Endpoint (\S+), slack (\S+), from (\S+)$", body, re.M)
+            if not worst:
+                raise Missing(f"no endpoint of {unit} in unit_slack.txt")
+            unit_slack[unit] = (float(worst.group(2)), worst.group(3), worst.group(1))
+        if not unit_slack or abs(min(v[0] for v in unit_slack.values()) - wns) > 0.01:
+            raise Missing("worst slack per unit does not match the worst slack")
+        if (wns < 0) != bool(failing) or (wns < 0) != bool(paths):
+            raise Missing("failing endpoints and worst slack disagree: a report is cut")
+
+        # Cells of the flat netlist
+        flat = cell_usage(read(out / "cells.txt"))
+        if args.top not in flat:
+            raise Missing(f"no cell usage of {args.top}")
+        top_types = flat[args.top]["types"]
+        macros, macro_area = top_types.get(MACRO, (0, 0.0))
+        flops = flops_of(top_types)
+        latches = latches_of(top_types)
+
+        # Register bits that synthesis dropped, by unit and reason
+        dropped = defaultdict(lambda: defaultdict(int))
+        removed = read(out / "removed.txt")
+        need(r"^# source\tclass\twhy$", removed, "head of removed.txt", re.M)
+        for source, kind, why in re.findall(r"^([^#\t]\S*)\t(\S+)\t(.*)$", removed, re.M):
+            if kind != "kept":
+                dropped[unit_of(source)][why] += 1
+
+        # Products
+        products = products_of(read(out / "reference.json"))
+        planned = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
+
+        # Units
+        units = cell_usage(read(out / "units" / "cells.txt"))
+        if args.top not in units:
+            raise Missing(f"no cell usage of {args.top} in the units build")
+        instances = top_instances(read(out / "units" / f"{args.top}.v"), units, args.top)
+        if not instances:
+            raise Missing("no unit instance in the units netlist")
+        memo = {}
+        unit_rows = [(name, module, rollup(units, module, memo))
+                     for name, module in sorted(instances.items())]
+        whole = rollup(units, args.top, memo)
+        unit_results = read(out / "units" / "results.txt")
+        unit_area = float(need(r"^area (\S+)$", unit_results, "area of the units build",
+                               re.M).group(1))
+    except (Missing, json.JSONDecodeError, KeyError) as error:
+        print(f"synth summary: report missing or unreadable: {error}", file=sys.stderr)
+        return 1
+
+    say(f"Synthesis of {args.top} at the slow corner (ASAP7 RVT SS), clock {period} ps")
+    say()
+    say("TIMING")
+    say(f"  worst setup slack, estimate of the layout (FLOW-040): {estimate_slack:+d} ps")
+    say(f"  worst setup slack before repair, ideal clock:         {wns:+.1f} ps")
+    say(f"  total negative slack before repair:                   {tns:.1f} ps")
+    say(f"  endpoints below 0 ps before repair:                   {len(failing)}")
+    say()
+    say("AREA AND CELLS")
+    say(f"  cells:       {cells}")
+    say(f"  area:        {area:.1f} um2 ({area - macro_area:.1f} in standard cells, "
+        f"{macro_area:.1f} in macros)")
+    say(f"  flops:       {flops} (registers {registers}, latches {latches})")
+    say(f"  macros:      {macros} x {MACRO}")
+    say()
+    say(f"PRODUCTS OF TWO VARIABLES ({len(products)} in the RTL)")
+    for product in products:
+        say(f"  {product['a']} x {product['b']} -> {product['y']} bits in {product['scope']}")
+    say(f"  {len(planned)} built as products: "
+        + ", ".join(f"{a} x {b}" for a, b in planned))
+    say()
+    say("REGISTER BITS OF THE RTL WITHOUT A FLOP, PER UNIT")
+    for unit in sorted(dropped):
+        say(f"  {unit:<16} " + ", ".join(f"{count} {why}" for why, count in
+                                         sorted(dropped[unit].items(), key=lambda i: -i[1])))
+    if not dropped:
+        say("  none")
+    say()
+    say("AREA PER UNIT (build that keeps each module)")
+    say(f"  {'instance':<16} {'module':<16} {'cells':>8} {'area um2':>10} "
+        f"{'std cells':>10} {'flops':>7} {'macros':>6}")
+    glue = dict(whole)
+    for name, module, total in unit_rows:
+        say(f"  {name:<16} {module:<16} {total['cells']:>8} {total['area']:>10.1f} "
+            f"{total['area'] - total['macro_area']:>10.1f} {total['flops']:>7} "
+            f"{total['macros']:>6}")
+        for key in glue:
+            glue[key] -= total[key]
+    say(f"  {'(top level)':<16} {args.top:<16} {glue['cells']:>8} {glue['area']:>10.1f} "
+        f"{glue['area'] - glue['macro_area']:>10.1f} {glue['flops']:>7} {glue['macros']:>6}")
+    say(f"  {'(all)':<16} {'':<16} {whole['cells']:>8} {whole['area']:>10.1f} "
+        f"{whole['area'] - whole['macro_area']:>10.1f} {whole['flops']:>7} "
+        f"{whole['macros']:>6}")
+    say()
+    say("WORST SETUP SLACK PER UNIT BEFORE REPAIR")
+    for unit, (slack, start, end) in sorted(unit_slack.items(), key=lambda i: i[1][0]):
+        say(f"  {unit:<16} {slack:+8.1f}  {short(start)} -> {short(end)}")
+    say()
+    say("PATHS BELOW 0 PS BEFORE REPAIR, PER UNIT (worst path of each start and end group)")
+    by_unit = defaultdict(list)
+    for end, slack, _ in failing:
+        by_unit[unit_of(end)].append(slack)
+    for unit in sorted(by_unit, key=lambda u: min(by_unit[u])):
+        say(f"  {unit}: {len(by_unit[unit])} endpoints, worst {min(by_unit[unit]):+.1f} ps")
+        for path in sorted((p for p in paths if unit_of(p["end"]) == unit),
+                           key=lambda p: p["slack"]):
+            say(f"    {path['slack']:+8.1f}  {short(path['start'])} -> {short(path['end'])}")
+            say(f"              {path['cells']} cells, {path['adders']} adder cells, "
+                f"{path['wide']:.0f} ps on nets of over {WIDE_FANOUT} readers")
+    if not failing:
+        say("  none")
+    say()
+    say("CHECKS")
+    check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
+    alu = [name for name, module in instances.items() if module == ALU_MODULE]
+    in_alu = [p for p in products
+              if p["a"] == PRODUCT_WIDTH and p["b"] == PRODUCT_WIDTH
+              and unit_of(p["scope"]) in alu]
+    check(len(products) == PRODUCTS_EXPECTED and len(in_alu) == PRODUCTS_EXPECTED,
+          f"{len(products)} products of two variables, {len(in_alu)} of them "
+          f"{PRODUCT_WIDTH} x {PRODUCT_WIDTH} in {ALU_MODULE}; exactly {PRODUCTS_EXPECTED} expected")
+    built = sum(1 for a, b in planned if int(a) == PRODUCT_WIDTH and int(b) == PRODUCT_WIDTH)
+    check(built == PRODUCTS_EXPECTED and len(planned) == PRODUCTS_EXPECTED,
+          f"{built} of {len(planned)} products built are {PRODUCT_WIDTH} x {PRODUCT_WIDTH}")
+    check(latches == 0, f"{latches} latches")
+    check(abs(whole["area"] - unit_area) < 0.01 * unit_area,
+          f"units add up to {whole['area']:.1f} of {unit_area:.1f} um2")
+    check(estimate_slack >= 0, f"estimate of the layout {estimate_slack:+d} ps")
+    say()
+    say(f"synth summary: {len(failed)} of {len(checks)} checks failed" if failed
+        else f"synth summary: all {len(checks)} checks passed")
+
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    if args.write:
+        args.write.write_text(text)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
