@@ -1,0 +1,367 @@
+// Traffic, directed cases and error reporting for the parser testbench.
+package kt_parser_tb_pkg;
+  import kt_pkg::*;
+  import kt_parser_ref_pkg::*;
+
+  localparam int unsigned MaxReports = 20;
+
+  class report_t;
+    int unsigned errors;
+
+    function void fail(string message);
+      errors++;
+      if (errors <= MaxReports) $display("ERROR %0t: %s", $time, message);
+    endfunction
+
+    function void check_value(string what, logic [KT_WIN_W-1:0] got, logic [KT_WIN_W-1:0] want);
+      if (got !== want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+    endfunction
+
+    function void check_meta(string where, kt_meta_t got, kt_meta_t want);
+      string tag;
+      tag = $sformatf("%s seq %0d", where, want.seq);
+      check_value({tag, " seq"}, KT_WIN_W'(got.seq), KT_WIN_W'(want.seq));
+      check_value({tag, " port"}, KT_WIN_W'(got.port), KT_WIN_W'(want.port));
+      check_value({tag, " keyed"}, KT_WIN_W'(got.keyed), KT_WIN_W'(want.keyed));
+      check_value({tag, " no_l4"}, KT_WIN_W'(got.no_l4), KT_WIN_W'(want.no_l4));
+      check_value({tag, " parse_err"}, KT_WIN_W'(got.parse_err), KT_WIN_W'(want.parse_err));
+      check_value({tag, " set"}, KT_WIN_W'(got.set), KT_WIN_W'(want.set));
+      check_value({tag, " tag"}, KT_WIN_W'(got.tag), KT_WIN_W'(want.tag));
+      check_value({tag, " proto"}, KT_WIN_W'(got.proto), KT_WIN_W'(want.proto));
+      check_value({tag, " sport"}, KT_WIN_W'(got.sport), KT_WIN_W'(want.sport));
+      check_value({tag, " dport"}, KT_WIN_W'(got.dport), KT_WIN_W'(want.dport));
+      check_value({tag, " len"}, KT_WIN_W'(got.len), KT_WIN_W'(want.len));
+      check_value({tag, " arrival"}, KT_WIN_W'(got.arrival), KT_WIN_W'(want.arrival));
+      check_value({tag, " payload"}, got.payload, want.payload);
+      check_value({tag, " pay_bytes"}, KT_WIN_W'(got.pay_bytes), KT_WIN_W'(want.pay_bytes));
+      check_value({tag, " ent_m"}, KT_WIN_W'(got.ent_m), KT_WIN_W'(want.ent_m));
+      check_value({tag, " ent_n"}, KT_WIN_W'(got.ent_n), KT_WIN_W'(want.ent_n));
+      check_value({tag, " ent_thr"}, KT_WIN_W'(got.ent_thr), KT_WIN_W'(want.ent_thr));
+      check_value({tag, " wexp"}, KT_WIN_W'(got.wexp), KT_WIN_W'(want.wexp));
+      check_value({tag, " bank"}, KT_WIN_W'(got.bank), KT_WIN_W'(want.bank));
+      check_value({tag, " bank_valid"}, KT_WIN_W'(got.bank_valid), KT_WIN_W'(want.bank_valid));
+      if (got !== want) fail({tag, ": record differs"});
+    endfunction
+  endclass
+
+  class traffic_t;
+    rng_t        rng;
+    builder_t    builder;
+    ref_parser_t ref_parser;
+    report_t     report;
+    frame_t      out                                                       [$];
+    bit          port_mode;  // configuration the directed frames will meet
+    bit          key_v6;
+
+    function new(longint unsigned seed, report_t errors);
+      rng        = new(seed);
+      builder    = new();
+      ref_parser = new();
+      report     = errors;
+    endfunction
+
+    function frame_t make(string name, pkt_spec_t spec, logic [KT_USER_W-1:0] port);
+      frame_t frame;
+      frame = new();
+      frame.name = name;
+      frame.load(builder.build(spec, rng), port, rng);
+      return frame;
+    endfunction
+
+    // Hand-worked outcome of a directed frame under the configuration it will
+    // meet, so a builder slip cannot turn a case into a different one. No-L4 is
+    // given as the class and checked together with keying. -1 skips a value,
+    // and ports says whether nonzero ports are reported.
+    function void intend(frame_t frame, int parse_err, int no_l4, int pay_bytes, int close_beat,
+                         int late = 0, int len = -1, int proto = -1, int ports = -1);
+      ref_result_t result;
+      result = ref_parser.parse(frame, port_mode, key_v6);
+      if (parse_err >= 0 && result.meta.parse_err != parse_err)
+        report.fail({frame.name, ": parse_err not as intended"});
+      if (no_l4 >= 0 && result.meta.no_l4 != (no_l4 && result.meta.keyed))
+        report.fail({frame.name, ": no_l4 not as intended"});
+      if (pay_bytes >= 0 && result.meta.pay_bytes != pay_bytes) begin
+        report.fail($sformatf(
+                    "%s: pay_bytes %0d, intended %0d", frame.name, result.meta.pay_bytes, pay_bytes
+                    ));
+      end
+      if (close_beat >= 0 && result.close_beat != close_beat) begin
+        report.fail($sformatf(
+                    "%s: close beat %0d, intended %0d", frame.name, result.close_beat, close_beat));
+      end
+      if (result.late_faults != late) report.fail({frame.name, ": late faults not as intended"});
+      if (len >= 0 && result.meta.len != len) report.fail({frame.name, ": length not as intended"});
+      if (proto >= 0 && result.meta.proto != proto)
+        report.fail({frame.name, ": protocol not as intended"});
+      if (ports >= 0 && ((result.meta.sport != 0) != ports))
+        report.fail({frame.name, ": ports not as intended"});
+      out.push_back(frame);
+    endfunction
+
+    function pkt_spec_t tcp4(int unsigned payload);
+      pkt_spec_t spec;
+      spec = new();
+      spec.set_ipv4(8'd6);
+      spec.payload = payload;
+      spec.src = rng.wide();
+      spec.dst = rng.wide();
+      spec.sport = 16'(rng.next());
+      spec.dport = 16'(rng.next());
+      return spec;
+    endfunction
+
+    function pkt_spec_t udp4(int unsigned payload);
+      pkt_spec_t spec;
+      spec = tcp4(payload);
+      spec.set_ipv4(8'd17);
+      return spec;
+    endfunction
+
+    function pkt_spec_t l4_6(logic [7:0] next_header, int unsigned payload);
+      pkt_spec_t spec;
+      spec = tcp4(payload);
+      spec.set_ipv6(next_header);
+      return spec;
+    endfunction
+
+    function pkt_spec_t raw(logic [15:0] type_field, int unsigned bytes);
+      pkt_spec_t spec;
+      spec = new();
+      spec.set_raw(type_field);
+      spec.payload = bytes;
+      return spec;
+    endfunction
+
+    // Directed cases, each with its hand-worked outcome
+    function void directed(logic [KT_USER_W-1:0] port);
+      pkt_spec_t spec;
+      frame_t    frame;
+
+      // Plain stacks and tags
+      intend(make("ipv4 tcp", tcp4(100), port), 0, 0, 32, 2, 0, 140, 6, 1);
+      spec = udp4(50);
+      spec.vlans = 1;
+      intend(make("ipv4 udp one tag", spec, port), 0, 0, 32, 2, 0, 78);
+      spec = l4_6(8'd6, 200);
+      spec.vlans = 2;
+      spec.tpid[0] = 16'h88A8;
+      spec.doff = 8;
+      intend(make("ipv6 tcp two tags", spec, port), 0, 0, 32, 3, 0, 272);
+      spec = tcp4(60);
+      spec.vlans = 2;
+      spec.tpid[0] = 16'h88A8;
+      spec.ihl = 15;
+      spec.doff = 15;
+      intend(make("ipv4 options tcp options", spec, port), 0, 0, 32, 5);
+      spec = l4_6(8'd17, 20);
+      intend(make("ipv6 udp", spec, port), 0, 0, 20, 2, 0, 68);
+      spec = tcp4(0);
+      spec.ihl = 7;
+      spec.doff = 6;
+      spec.pad_to = 0;
+      intend(make("ipv4 options no payload", spec, port), 0, 0, 0, 2);
+
+      // No L4
+      spec = tcp4(100);
+      spec.frag = 13'd185;
+      spec.l4_header = 0;
+      intend(make("non-first fragment", spec, port), 0, 1, 0, 1, 0, -1, 6, 0);
+      spec = udp4(100);
+      spec.frag = 13'h100;
+      spec.l4_header = 0;
+      intend(make("fragment offset 256", spec, port), 0, 1, 0, 1);
+      spec = udp4(100);
+      spec.frag = 13'h1000;
+      spec.l4_header = 0;
+      intend(make("fragment offset 4096", spec, port), 0, 1, 0, 1);
+      spec = tcp4(40);
+      spec.ip_flags = 3'b001;
+      intend(make("first fragment", spec, port), 0, 0, 32, 2);
+      intend(make("tcp no payload", tcp4(0), port), 0, 0, 0, 1);
+      spec = tcp4(56);
+      spec.set_ipv4(8'd1);
+      intend(make("icmp echo", spec, port), 0, 1, 0, 1);
+      intend(make("ipv6 icmp", l4_6(8'd58, 30), port), 0, 1, 0, 1, 0, -1, 58, 0);
+      intend(make("ipv6 hop by hop", l4_6(8'd0, 30), port), 0, 1, 0, 1);
+
+      // Not IP
+      intend(make("arp", raw(16'h0806, 28), port), 0, 0, 0, 0, 0, 0);
+      spec = tcp4(20);
+      spec.vlans = 3;
+      intend(make("third tag", spec, port), 0, 0, 0, 0, 0, 0);
+      spec = raw(16'h88CC, 6);
+      spec.pad_to = 0;
+      intend(make("short non-ip", spec, port), 0, 0, 0, 0);
+
+      // Other version than the key mode
+      spec = key_v6 ? tcp4(10) : l4_6(8'd6, 10);
+      intend(make("other ip version", spec, port), 0, 0, 10, -1);
+
+      // Truncated frames
+      spec = tcp4(100);
+      spec.cut = 30;
+      intend(make("cut in ipv4 header", spec, port), 1, 0, 0, 0, 0, 140);
+      spec = tcp4(100);
+      spec.cut = 44;
+      intend(make("cut in tcp header", spec, port), 1, 0, 0, 1);
+      spec = tcp4(100);
+      spec.doff = 10;
+      spec.cut = 60;
+      intend(make("cut in tcp options", spec, port), 1, 0, 0, 1, 0, -1, 6, 0);
+      spec = tcp4(100);
+      spec.ihl = 10;
+      spec.cut = 40;
+      intend(make("cut in ipv4 options", spec, port), 1, 0, 0, 1, 0, -1, 0, 0);
+      spec = udp4(100);
+      spec.cut = 38;
+      intend(make("cut in udp header", spec, port), 1, 0, 0, 1);
+      spec = tcp4(0);
+      spec.pad_to = 0;
+      intend(make("ends at tcp header end", spec, port), 0, 0, 0, 1);
+      spec = l4_6(8'd17, 10);
+      spec.cut = 40;
+      intend(make("cut in ipv6 header", spec, port), 1, 0, 0, 1, 0, 58);
+      spec = raw(16'h0806, 40);
+      spec.cut = 10;
+      intend(make("cut in ethernet header", spec, port), 1, 0, 0, 0, 0, 0);
+      spec = tcp4(10);
+      spec.vlans = 1;
+      spec.cut = 16;
+      intend(make("cut in tag", spec, port), 1, 0, 0, 0, 0, 0);
+      spec = tcp4(10);
+      spec.cut = 15;
+      intend(make("cut before ipv4 length", spec, port), 1, 0, 0, 0, 0, 0);
+
+      // Payload shorter than the window
+      spec = tcp4(10);
+      spec.ip_len = 1000;
+      spec.pad_to = 0;
+      intend(make("frame shorter than window", spec, port), 0, 0, 10, 1, 0, 1000);
+      intend(make("udp two bytes padded", udp4(2), port), 0, 0, 2, 1, 0, 30);
+      intend(make("udp no payload", udp4(0), port), 0, 0, 0, 1);
+      spec = tcp4(30);
+      spec.ip_len = 20;
+      intend(make("ipv4 length below headers", spec, port), 0, 0, 0, 1, 0, 20);
+
+      // TKEEP faults
+      frame = make("late tkeep fault", udp4(400), port);
+      frame.keep[4] = 32'h7FFF_FFFF;
+      frame.keep[9] = 32'hFFFF_0FFF;
+      intend(frame, 0, 0, 32, 2, 2);
+      frame = make("tkeep fault before push", udp4(400), port);
+      frame.keep[1] = 32'hFFFF_FFFE;
+      intend(frame, 1, 0, 0, 2, 0, -1, 17, 1);
+      frame = make("tkeep fault on close beat", udp4(400), port);
+      frame.keep[2] = 32'h0000_0000;
+      frame.keep[6] = 32'h0000_0001;
+      intend(frame, 1, 0, 0, 2, 1);
+      frame = make("gap in last tkeep", tcp4(6), port);
+      frame.keep[1] = 32'h0FFF_0FFF;
+      intend(frame, 1, 0, 0, 1);
+      frame = make("empty last tkeep", udp4(40), port);
+      frame.keep[2] = '0;
+      intend(frame, 1, 0, 0, 2);
+
+      // Header checks
+      spec = tcp4(20);
+      spec.ihl = 4;
+      intend(make("ihl below five", spec, port), 1, 0, 0, 1);
+      spec = tcp4(20);
+      spec.ihl = 0;
+      intend(make("ihl zero", spec, port), 1, 0, 0, 1);
+      spec = tcp4(20);
+      spec.doff = 3;
+      intend(make("tcp offset below five", spec, port), 1, 0, 0, 1, 0, -1, 6, 0);
+      spec = tcp4(100);
+      spec.ihl = 4;
+      frame = make("ihl below five, later tkeep fault", spec, port);
+      frame.keep[2] = 32'h0000_FFFF;
+      intend(frame, 1, 0, 0, 1, 1);
+      spec = tcp4(100);
+      spec.doff = 2;
+      frame = make("tcp offset below five, later tkeep fault", spec, port);
+      frame.keep[2] = 32'hFFFF_FFFE;
+      intend(frame, 1, 0, 0, 1, 1, -1, 6, 0);
+      spec = l4_6(8'd6, 20);
+      spec.ethertype = 16'h0800;
+      intend(make("ipv6 header under ipv4 type", spec, port), 1, 0, 0, -1);
+      spec = tcp4(20);
+      spec.ethertype = 16'h86DD;
+      intend(make("ipv4 header under ipv6 type", spec, port), 1, 0, 0, 1);
+      spec = tcp4(20);
+      spec.version = 4'd5;
+      intend(make("ipv4 version five", spec, port), 1, 0, 0, 1);
+
+      // IPv6 length saturation
+      spec = l4_6(8'd17, 100);
+      spec.ip_len = 65535;
+      intend(make("ipv6 length 65535", spec, port), 0, 0, 32, 2, 0, 16'hFFFF);
+      spec = l4_6(8'd17, 100);
+      spec.ip_len = 65495;
+      intend(make("ipv6 length 65495", spec, port), 0, 0, 32, 2, 0, 16'hFFFF);
+      spec = l4_6(8'd17, 100);
+      spec.ip_len = 65496;
+      intend(make("ipv6 length 65496", spec, port), 0, 0, 32, 2, 0, 16'hFFFF);
+    endfunction
+
+    function pkt_spec_t random_spec();
+      pkt_spec_t   spec;
+      int unsigned pick;
+      spec = tcp4(0);
+      pick = rng.below(100);
+      spec.vlans = (pick < 55) ? 0 : (pick < 80) ? 1 : (pick < 97) ? 2 : 3;
+      for (int v = 0; v < 3; v++) begin
+        spec.tpid[v] = rng.chance(50) ? 16'h8100 : rng.chance(90) ? 16'h88A8 : 16'(rng.next());
+      end
+
+      pick = rng.below(100);
+      if (pick < 50) begin
+        spec.set_ipv4(rng.chance(45) ? 8'd6 : rng.chance(70) ? 8'd17 : rng.chance(50
+                      ) ? 8'd1 : 8'(rng.next()));
+        if (rng.chance(25)) spec.ihl = rng.range(6, 15);
+        if (rng.chance(3)) spec.ihl = rng.range(0, 4);
+        if (rng.chance(10)) begin
+          spec.frag = 13'(rng.next());
+          spec.l4_header = rng.chance(20);
+        end
+        spec.ip_flags = 3'(rng.next());
+      end else if (pick < 82) begin
+        spec.set_ipv6(rng.chance(45) ? 8'd6 : rng.chance(70) ? 8'd17 : rng.chance(50
+                      ) ? 8'd58 : 8'(rng.next()));
+      end else if (pick < 92) begin
+        spec.set_raw(rng.chance(50) ? 16'h0806 : 16'(rng.next()));
+      end else if (pick < 96) begin
+        spec.set_ipv4(8'd17);
+        spec.ethertype = 16'h86DD;
+      end else begin
+        spec.set_ipv6(8'd6);
+        spec.ethertype = 16'h0800;
+      end
+      if (rng.chance(2)) spec.version = 4'(rng.next());
+
+      if (rng.chance(30)) spec.doff = rng.range(6, 15);
+      if (rng.chance(3)) spec.doff = rng.range(0, 4);
+      pick = rng.below(100);
+      spec.payload = (pick < 30) ?
+          rng.range(0, 8) : (pick < 70) ? rng.range(9, 64) : rng.range(65, 400);
+      if (rng.chance(15)) spec.ip_len = rng.chance(50) ? rng.range(0, 100) : rng.range(0, 65535);
+      spec.pad_to = rng.chance(80) ? 60 : 0;
+      if (rng.chance(10)) spec.cut = rng.range(1, 120);
+      return spec;
+    endfunction
+
+    // A random frame, now and then with a TKEEP fault
+    function frame_t random_frame(string phase);
+      frame_t frame;
+      frame = make(phase, random_spec(), KT_USER_W'(rng.next()));
+      if (rng.chance(6)) begin
+        int unsigned beat;
+        beat = rng.below(frame.keep.size());
+        frame.keep[beat] = rng.chance(50) ? KT_KEEP_W'(rng.next()) :
+            frame.keep[beat] >> rng.range(1, 31);
+      end
+      return frame;
+    endfunction
+  endclass
+
+endpackage
