@@ -239,11 +239,22 @@ keep fault on a later beat                  ``LATE_KEEP`` counts it, the
 length sample above 0xFFFF                  saturates, ``LEN_SAT`` counts it
 ==========================================  ==================================
 
-A packet's record is formed when its first 32 payload bytes have been received
-or at TLAST, whichever comes first, and never later than the sixth beat. A
-parse error makes the packet not keyed, sets the parse-error flag in its
+A packet's record is formed at the beat that holds byte N - 1 of the frame, or
+at TLAST if that comes first. N is the end of the last header the parser needs
+(Ethernet and VLAN for non-IP, the IP header for no-L4, the L4 header for TCP
+and UDP), and for TCP and UDP packets N also includes min(32, L4 payload
+length). A header that fails its check counts at its nominal length for this
+rule (IPv4 20 bytes when IHL is below 5 and IHL times four otherwise, IPv6 40,
+TCP 20). The record is always formed by the sixth beat. ``LATE_KEEP`` counts
+each faulty beat after the record beat. On a faulty last beat the frame length
+counts the kept lanes below the first dropped lane.
+
+A parse error makes the packet not keyed, sets the parse-error flag in its
 verdict, and increments ``PARSE_ERR`` (and ``NOT_KEYED``). A packet is counted
-in at most one of ``NO_L4`` and ``NOT_KEYED``.
+in at most one of ``NO_L4`` and ``NOT_KEYED``, because no-L4 is a flag of keyed
+packets only. The protocol feature is reported whenever the IP header arrived
+whole and passed its checks, and the port features whenever the TCP or UDP
+header did, whatever the packet's class.
 
 Flow table
 ==========

@@ -14,7 +14,7 @@ Block diagram
 ::
 
    s_axis --> kt_rx_parser ---------------------------------------> m_pkt
-                  |  kt_meta_t (433 bits)
+                  |  kt_meta_t (434 bits)
                   v
               kt_meta_fifo (8)
                   |  one op per 3-cycle slot
@@ -162,7 +162,7 @@ Storage
 Item                     Size                          Implementation
 =======================  ============================  =====================
 Flow table               4 x 2,048 x 192 bits          20 macros, 2048x39
-Record queue             8 x 433 bits                  flops
+Record queue             8 x 434 bits                  flops
 Tree programs            2 x 255 x 21 bits             flops
 Verdict FIFO             16 x 64 bits                  flops
 Export FIFO              8 x 256 bits                  flops
