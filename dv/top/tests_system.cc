@@ -1,0 +1,472 @@
+#include "tb_util.h"
+
+namespace tb {
+
+namespace {
+
+// Mixed traffic with exports: random flows, flows that always evict, mixed classes
+std::vector<Frame> busy_traffic(Env &env) {
+  std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 1200);
+  const std::vector<Frame> evicting = slice(env.pcap("random_new_flows"), 0, 600);
+  frames.insert(frames.end(), evicting.begin(), evicting.end());
+  const std::vector<Frame> mixed = slice(env.pcap("tree_traffic"), 0, 300);
+  frames.insert(frames.end(), mixed.begin(), mixed.end());
+  return frames;
+}
+
+void backpressure_run(Env &env, const Ready &pkt, const Ready &vrd, const Ready &exp, bool check_frame_stalls) {
+  env.set_watchdog(1500000);
+  start(env);
+  env.load_program(random_full_tree(env.rng()));
+  if (env.write(kAgeTimeout, 0)) env.error("AGE_TIMEOUT write got PSLVERR");
+  if (env.write(kAgeInterval, 5)) env.error("AGE_INTERVAL write got PSLVERR");
+  env.ready_pkt(pkt);
+  env.ready_vrd(vrd);
+  env.ready_exp(exp);
+  env.set_pacing(Pacing::line_rate);
+  std::vector<Frame> frames = busy_traffic(env);
+  inject_keep_faults(frames, env.rng(), 0.02);
+  env.clear_measurements();
+  env.send(frames);
+  env.wait_until([&] { return env.source_idle(); }, 1200000, "the traffic to be sent");
+  const Measurements measured = env.measured();
+  if (env.write(kAgeInterval, 0)) env.error("AGE_INTERVAL write got PSLVERR");
+  env.drain();
+  env.expect(env.verdicts_seen() == frames.size(), "%zu frames, %llu verdicts", frames.size(),
+             (unsigned long long)env.verdicts_seen());
+
+  // With m_pkt always ready a started frame is never held
+  if (check_frame_stalls)
+    env.expect(measured.stalls == measured.frame_stalls, "%llu stalls inside frames with m_pkt always ready",
+               (unsigned long long)(measured.stalls - measured.frame_stalls));
+  env.figure("input_stall_cycles", double(measured.stalls), "cycles");
+  env.flush_and_wait(2000000);
+  env.drain();
+  check_flow_lives(env);
+  read_all_counters(env);
+}
+
+// A frame whose label is given, from a trace
+Frame labelled(Env &env, const std::string &trace, const std::string &label) {
+  for (const Frame &frame : env.pcap(trace))
+    if (frame.label == label) return frame;
+  throw Abort{"no frame " + label + " in " + trace};
+}
+
+// Plans an APB write to complete in the cycle of a frame's first beat, plus
+// `offset` cycles. The source must be idle and tready high.
+Env::ApbResult write_at_first_beat(Env &env, const std::vector<Frame> &frames, uint16_t addr, uint32_t data,
+                                   int offset) {
+  const uint64_t begin = env.cycle();
+  const size_t index = env.accept_log().size();
+  env.hold_until(begin + 4);
+  env.send(frames);
+  env.step(uint64_t(3 + offset));
+  const unsigned handle = env.apb_post(true, addr, data);
+  env.wait_until([&] { return env.apb_done(handle) && env.accept_log().size() > index; }, 100, "the APB write");
+  const Env::ApbResult result = env.apb_result(handle);
+  env.expect(env.accept_log().size() > index && env.accept_log()[index] == begin + 4,
+             "the first frame was not accepted in its planned cycle");
+  env.expect(result.cycle == begin + 4 + uint64_t(offset), "the write completed in cycle %llu, planned %llu",
+             (unsigned long long)result.cycle, (unsigned long long)(begin + 4 + uint64_t(offset)));
+  return result;
+}
+
+}  // namespace
+
+// BACKPRESSURE
+TB_TEST(backpressure, bp_pkt) {
+  backpressure_run(env, Ready::stalls(40, 160), Ready::always(), Ready::always(), false);
+}
+
+TB_TEST(backpressure, bp_vrd) {
+  backpressure_run(env, Ready::always(), Ready::stalls(30, 300), Ready::always(), true);
+}
+
+TB_TEST(backpressure, bp_exp) {
+  backpressure_run(env, Ready::always(), Ready::always(), Ready::stalls(20, 400), true);
+}
+
+TB_TEST(backpressure, bp_all) {
+  backpressure_run(env, Ready::stalls(50, 90), Ready::stalls(70, 130), Ready::stalls(110, 170), false);
+}
+
+TB_TEST(backpressure, bp_random) {
+  backpressure_run(env, Ready::random(0.6), Ready::random(0.3), Ready::random(0.2), false);
+}
+
+// m_pkt held: the slice takes two beats. A frame whose record needs a third
+// beat gets no verdict until m_pkt moves, a two-beat frame may get its verdict.
+TB_TEST(backpressure, bp_pkt_hold) {
+  env.set_watchdog(100000);
+  start(env);
+  env.load_program(constant_tree(5, 1));
+  const Frame long_frame = labelled(env, "parser_late_keep", "long_clean");
+  const Frame short_frame = labelled(env, "parser_short_payload", "udp_pay10");
+  for (const Frame &frame : {long_frame, short_frame}) {
+    const uint64_t beats = env.beats_accepted();
+    const uint64_t verdicts = env.verdicts_seen();
+    env.ready_pkt(Ready::never());
+    env.send(frame);
+    env.step(400);
+    env.expect(env.beats_accepted() - beats == std::min(2u, frame.beats()),
+               "%llu beats accepted with m_pkt held, the slice holds two",
+               (unsigned long long)(env.beats_accepted() - beats));
+    if (frame.beats() > 2) {
+      env.expect(env.verdicts_seen() == verdicts, "a verdict left before its record's beats entered");
+    }
+    env.ready_pkt(Ready::always());
+    env.drain();
+    env.expect(env.verdicts_seen() == verdicts + 1, "no verdict after m_pkt was released");
+  }
+
+  // Released one beat at a time
+  env.ready_pkt(Ready::stalls(1, 40));
+  env.send(long_frame);
+  env.send(short_frame);
+  env.wait_until([&] { return env.source_idle(); }, 20000, "the frames to pass");
+  env.drain();
+  env.expect(env.verdicts_seen() == 4, "%llu verdicts, expected 4", (unsigned long long)env.verdicts_seen());
+}
+
+// RESETS
+TB_TEST(reset, reset_mid_traffic) {
+  env.set_watchdog(1500000);
+  std::vector<Frame> frames = busy_traffic(env);
+  inject_keep_faults(frames, env.rng(), 0.02);
+  for (unsigned round = 0; round < 4; ++round) {
+    start(env);
+    env.load_program(random_full_tree(env.rng()));
+    if (env.write(kAgeTimeout, 0)) env.error("AGE_TIMEOUT write got PSLVERR");
+    if (env.write(kAgeInterval, 3)) env.error("AGE_INTERVAL write got PSLVERR");
+    if (round == 2 && env.write(kCmd, kCmdFlush)) env.error("flush command got PSLVERR");
+    env.ready_pkt(Ready::random(0.7));
+    env.ready_vrd(Ready::stalls(20, 60));
+    env.ready_exp(Ready::random(0.3));
+    env.set_pacing(Pacing::random_gaps, 0.5);
+    env.send(frames);
+
+    // Reset in the middle of a frame, with every output busy
+    env.step(3000 + env.rng()() % 4000);
+    env.wait_until([&] { return env.source_mid_frame(); }, 50000, "a frame in progress");
+    env.note("round %u: reset after %llu packets and %llu verdicts", round,
+             (unsigned long long)env.packets_accepted(), (unsigned long long)env.verdicts_seen());
+    env.clear_source();
+    env.reset(1 + round * 3);
+    env.ready_all(Ready::always());
+  }
+
+  // The last epoch runs to the end and is checked in full
+  start(env);
+  env.ready_all(Ready::random(0.8));
+  env.send(slice(frames, 0, 800));
+  env.drain(800000);
+  env.expect(env.verdicts_seen() == 800, "%llu verdicts after the last reset, expected 800",
+             (unsigned long long)env.verdicts_seen());
+  for (const kt::Verdict &v : env.verdict_log())
+    env.expect(v.no_program, "verdicts after reset must carry the no-program flag");
+  check_flow_lives(env);
+  read_all_counters(env);
+}
+
+TB_TEST(reset, reset_first_cycle) {
+  env.set_watchdog(200000);
+  start(env);
+  const std::vector<Frame> frames = slice(env.pcap("smoke"), 0, 4);
+  run(env, frames);
+
+  for (unsigned low : {1u, 4u}) {
+    env.send(frames);
+    env.step(3);
+    env.clear_source();
+    env.assert_reset();
+    env.step(low);
+
+    // An APB read, a write and a frame all start in the first cycle after rst_ni rises
+    const unsigned id = env.apb_post(false, kId);
+    const uint32_t ctrl = ctrl_value(1, 0, 1, 5, 9);
+    const unsigned write = env.apb_post(true, kCtrl, ctrl);
+    const unsigned readback = env.apb_post(false, kCtrl);
+    const unsigned status = env.apb_post(false, kStatus);
+    env.send(frames);
+    env.release_reset();
+    const uint64_t release = env.cycle();
+    env.wait_until([&] { return env.apb_done(status); }, 200, "the APB accesses after reset");
+    env.expect(env.apb_result(id).data == kt::kIdValue && !env.apb_result(id).slverr, "ID read 0x%08x after reset",
+               env.apb_result(id).data);
+    env.expect(!env.apb_result(write).slverr, "CTRL write after reset got PSLVERR");
+    env.expect(env.apb_result(readback).data == ctrl, "CTRL reads 0x%08x, wrote 0x%08x",
+               env.apb_result(readback).data, ctrl);
+    env.expect(!(env.apb_result(status).data & kInitDone), "INIT_DONE set right after reset");
+
+    // The first beat waits for the sweep of 2,048 sets
+    env.wait_until([&] { return env.packets_accepted() > 0; }, 10000, "the first beat after reset");
+    const uint64_t wait = env.accept_log().front() - release;
+    env.figure("sweep_cycles", double(wait), "cycles");
+    env.expect(wait >= 2048, "first beat accepted %llu cycles after reset, before the sweep could end",
+               (unsigned long long)wait);
+    env.expect(env.status() & kInitDone, "INIT_DONE clear after the first beat was accepted");
+    env.drain();
+    env.expect(env.verdicts_seen() == frames.size(), "%llu verdicts after reset, expected %zu",
+               (unsigned long long)env.verdicts_seen(), frames.size());
+  }
+  read_all_counters(env);
+}
+
+// REGISTERS
+TB_TEST(registers, regs_reset_values) {
+  env.set_watchdog(100000);
+
+  // Read during the sweep, then after it
+  for (int pass = 0; pass < 2; ++pass) {
+    env.expect(env.read(kId) == kt::kIdValue, "ID");
+    env.expect(env.read(kCtrl) == 0x00000A80u, "CTRL reset value");
+    env.expect(env.read(kEntThr) == 0, "ENT_THR reset value");
+    env.expect(env.read(kTscale) == 0, "TSCALE reset value");
+    env.expect(env.read(kAgeTimeout) == 0xFFFFFFFFu, "AGE_TIMEOUT reset value");
+    env.expect(env.read(kAgeInterval) == 0, "AGE_INTERVAL reset value");
+    env.expect(env.read(kCmd) == 0, "CMD reads 0");
+    env.expect(env.read(kOccupancy) == 0, "OCCUPANCY reset value");
+    env.expect(env.read(kInflight) == 0, "INFLIGHT reset value");
+    for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + 4))
+      env.expect(env.read(addr) == 0, "counter 0x%03x reset value", addr);
+    const uint32_t status = env.status();
+    const uint32_t known = kInitDone | kFlushBusy | kBank0Valid | kBank1Valid | kShadowBusy;
+    env.expect((status & known) == (pass ? kInitDone : 0u), "STATUS 0x%08x %s the sweep", status,
+               pass ? "after" : "during");
+    env.expect((status >> 7) == 0, "STATUS reserved bits set: 0x%08x", status);
+    if (pass == 0) {
+      env.expect(!env.sweep_done(), "the reads took longer than the sweep");
+      env.wait_sweep();
+      env.step(8);
+      env.expect(env.status() & kIdle, "STATUS.IDLE clear in an empty, idle block");
+    }
+  }
+}
+
+TB_TEST(registers, regs_pslverr) {
+  env.set_watchdog(300000);
+  env.wait_sweep();
+
+  // Unmapped addresses
+  std::vector<uint16_t> unmapped = {0x028, 0x02C, 0x040, 0x0FC, 0x14C, 0x150, 0x200, 0x3FC, 0x7FC, 0x800, 0x900, 0xFFC};
+  for (uint16_t addr : unmapped) {
+    env.expect(env.read_full(addr).slverr, "read of unmapped 0x%03x must get PSLVERR", addr);
+    env.expect(env.write(addr, 0x12345678), "write to unmapped 0x%03x must get PSLVERR", addr);
+  }
+  env.expect(!env.read_full(0x7F8).slverr, "node 254 must be mapped");
+
+  // Read-only registers
+  std::vector<uint16_t> read_only = {kId, kStatus, kOccupancy, kInflight};
+  for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + 4)) read_only.push_back(addr);
+  for (uint16_t addr : read_only) {
+    const uint32_t before = env.read(addr);
+    env.expect(env.write(addr, ~before), "write to read-only 0x%03x must get PSLVERR", addr);
+    env.expect(env.read(addr) == before, "read-only 0x%03x changed", addr);
+  }
+
+  // Strobes
+  for (uint8_t strb : {0x0, 0x1, 0x7, 0xE, 0xB}) {
+    env.expect(env.write(kCtrl, ctrl_value(0, 1, 1, 5, 9), strb), "CTRL write with strobes %x must get PSLVERR", strb);
+    env.expect(env.write(kAgeTimeout, 7, strb), "AGE_TIMEOUT write with strobes %x must get PSLVERR", strb);
+    env.expect(env.write(uint16_t(kNode + 8), leaf_word(1, 1), strb), "node write with strobes %x must get PSLVERR",
+               strb);
+  }
+  env.expect(env.read(kCtrl) == 0xA80 && env.read(kAgeTimeout) == 0xFFFFFFFFu, "refused writes changed a register");
+
+  // CTRL ranges
+  struct Bad {
+    unsigned m, n, k;
+  };
+  for (const Bad &bad : {Bad{3, 8, 10}, Bad{0, 0, 10}, Bad{0, 3, 10}, Bad{0, 9, 10}, Bad{0, 15, 10}, Bad{0, 8, 0},
+                         Bad{0, 8, 7}, Bad{0, 8, 13}, Bad{0, 8, 15}}) {
+    env.expect(env.write(kCtrl, ctrl_value(1, 1, bad.m, bad.n, bad.k)),
+               "CTRL with m %u n %u k %u must get PSLVERR", bad.m, bad.n, bad.k);
+    env.expect(env.read(kCtrl) == 0xA80, "a refused CTRL write changed CTRL");
+  }
+  for (const Bad &good : {Bad{2, 4, 8}, Bad{1, 8, 12}, Bad{0, 6, 11}}) {
+    const uint32_t value = ctrl_value(1, 0, good.m, good.n, good.k);
+    env.expect(!env.write(kCtrl, value | 0xFFFFF000u), "CTRL with m %u n %u k %u was refused", good.m, good.n, good.k);
+    env.expect(env.read(kCtrl) == value, "CTRL reserved bits must read 0");
+  }
+  env.expect(!env.write(kCtrl, 0xA80), "CTRL reset value write refused");
+
+  // Other fields
+  env.expect(!env.write(kEntThr, 0xFFFF1234u), "ENT_THR write refused");
+  env.expect(env.read(kEntThr) == 0x1234, "ENT_THR keeps bits 15:0 only");
+  for (uint32_t value : {21u, 25u, 31u}) {
+    env.expect(env.write(kTscale, value), "TSCALE %u must get PSLVERR", value);
+    env.expect(env.read(kTscale) == 0, "a refused TSCALE write changed it");
+  }
+  env.expect(!env.write(kTscale, 20), "TSCALE 20 on an empty, idle block must be accepted");
+  env.expect(!env.write(kTscale, 0), "TSCALE 0 on an empty, idle block must be accepted");
+  env.expect(!env.write(kAgeInterval, 0xDEADBEEFu) && env.read(kAgeInterval) == 0xDEADBEEFu, "AGE_INTERVAL is 32 bits");
+  env.expect(!env.write(kAgeInterval, 0), "AGE_INTERVAL write refused");
+
+  // CMD: a flush while flushing refuses both actions of the write
+  env.expect(!env.write(kCmd, 0), "CMD write of 0 refused");
+  env.expect(env.read(kCmd) == 0, "CMD must read 0");
+  env.program(constant_tree(2, 1));
+  env.expect(!env.write(kCmd, kCmdFlush), "flush refused");
+  const uint32_t before = env.status();
+  env.expect(before & kFlushBusy, "FLUSH_BUSY must be set after the flush command");
+  env.expect(env.write(kCmd, kCmdFlush | kCmdCommit), "flush and commit while flushing must get PSLVERR");
+  const uint32_t after = env.status();
+  env.expect((after & (kActiveBank | kBank0Valid | kBank1Valid)) == (before & (kActiveBank | kBank0Valid | kBank1Valid)),
+             "the refused write committed a bank (STATUS 0x%08x then 0x%08x)", before, after);
+  env.expect(!env.commit(), "commit alone while flushing must be accepted");
+  env.wait_until([&] { return !(env.status() & kFlushBusy); }, 100000, "the flush to end");
+}
+
+// Byte offsets 1 to 3 of registers of every kind and of the node window
+TB_TEST(registers, regs_unaligned) {
+  env.set_watchdog(100000);
+  env.wait_sweep();
+  const std::vector<uint16_t> bases = {kCtrl, kAgeTimeout, kCmd, kStatus, kRxPkts, kNode + 8};
+  for (uint16_t base : bases) {
+    for (uint16_t offset = 1; offset < 4; ++offset) {
+      const uint16_t addr = uint16_t(base + offset);
+      env.expect(env.read_full(addr).slverr, "read of unaligned 0x%03x must get PSLVERR", addr);
+      env.expect(env.write(addr, 0x12345678), "write to unaligned 0x%03x must get PSLVERR", addr);
+    }
+  }
+  env.expect(env.read(kCtrl) == 0xA80 && env.read(kAgeTimeout) == 0xFFFFFFFFu, "refused writes changed a register");
+  env.expect(!(env.status() & kFlushBusy), "a refused CMD write started a flush");
+}
+
+TB_TEST(registers, regs_tscale) {
+  env.set_watchdog(300000);
+  start(env);
+  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 100);
+  run(env, frames);
+  env.expect(env.read(kOccupancy) > 0, "flows expected in the table");
+  env.expect(env.write(kTscale, 5), "TSCALE change with flows present must get PSLVERR");
+  env.expect(env.read(kTscale) == 0, "a refused TSCALE write changed it");
+  env.expect(!env.write(kTscale, 0), "writing the current TSCALE must be accepted");
+
+  env.flush_and_wait(100000);
+  env.drain();
+  env.expect(!env.write(kTscale, 5), "TSCALE change after a flush must be accepted");
+  env.expect(env.read(kTscale) == 5, "TSCALE did not take 5");
+
+  env.set_time_rate(7.0);
+  run(env, frames);
+  env.expect(!env.write(kTscale, 5), "writing the current TSCALE with flows present must be accepted");
+  env.expect(env.write(kTscale, 6), "TSCALE change with flows present must get PSLVERR");
+  env.flush_and_wait(100000);
+  env.drain();
+  check_flow_lives(env);
+  read_all_counters(env);
+}
+
+TB_TEST(registers, regs_tscale_in_flight) {
+  env.set_watchdog(300000);
+  start(env);
+
+  // A keyed packet held in the parser by m_pkt, with an empty table
+  env.ready_pkt(Ready::never());
+  env.send(labelled(env, "parser_late_keep", "long_clean"));
+  env.wait_until([&] { return env.packets_accepted() == 1; }, 5000, "the first beat");
+  env.step(20);
+  env.expect(env.write(kTscale, 3), "TSCALE change with a packet in the parser must get PSLVERR");
+  env.ready_pkt(Ready::always());
+  env.drain();
+  env.expect(env.write(kTscale, 3), "TSCALE change with the packet's flow in the table must get PSLVERR");
+  env.flush_and_wait(100000);
+  env.drain();
+
+  // A packet that is not keyed, held the same way
+  env.ready_pkt(Ready::never());
+  env.send(labelled(env, "parser_non_ip", "long_non_ip"));
+  env.wait_until([&] { return env.packets_accepted() == 2; }, 5000, "the first beat");
+  env.step(20);
+  env.expect(env.write(kTscale, 3), "TSCALE change with a non-keyed packet in the parser must get PSLVERR");
+  env.ready_pkt(Ready::always());
+  env.drain();
+  env.expect(env.read(kTscale) == 0, "a refused TSCALE write changed it");
+
+  // A first beat in the cycle of the access phase
+  const std::vector<Frame> arp = {labelled(env, "parser_non_ip", "arp")};
+  const Env::ApbResult same = write_at_first_beat(env, arp, kTscale, 3, 0);
+  env.expect(same.slverr, "TSCALE change in the cycle of a first beat must get PSLVERR");
+  env.drain();
+  env.expect(!env.write(kTscale, 3), "TSCALE change on an empty, idle block must be accepted");
+  run(env, arp);
+  read_all_counters(env);
+}
+
+TB_TEST(registers, regs_same_cycle) {
+  env.set_watchdog(200000);
+  start(env, ctrl_value(0, 0, 0, 8, 10));
+  const Frame ten = labelled(env, "parser_short_payload", "udp_pay10");
+  const Frame zero = labelled(env, "parser_short_payload", "tcp_pay13");
+  env.set_pacing(Pacing::back_to_back);
+
+  // CTRL: m from 64 to 128 bits, with 80 payload bits
+  Env::ApbResult result = write_at_first_beat(env, {ten, ten}, kCtrl, ctrl_value(0, 0, 1, 8, 10), 0);
+  env.drain();
+  env.expect(!result.slverr, "CTRL write got PSLVERR");
+  size_t last = env.verdict_log().size();
+  env.expect(!env.verdict_log()[last - 2].entropy_invalid, "the packet in the write's cycle must use m = 64");
+  env.expect(env.verdict_log()[last - 1].entropy_invalid, "the next packet must use m = 128");
+  env.expect(!env.write(kCtrl, ctrl_value(0, 0, 0, 8, 10)), "CTRL write got PSLVERR");
+
+  // ENT_THR: zero payload, so the estimate is low once the threshold is above it
+  result = write_at_first_beat(env, {zero, zero}, kEntThr, 0xFFFF, 0);
+  env.drain();
+  last = env.verdict_log().size();
+  env.expect(!env.verdict_log()[last - 2].entropy_low, "the packet in the write's cycle must use threshold 0");
+  env.expect(env.verdict_log()[last - 1].entropy_low, "the next packet must use threshold 0xFFFF");
+
+  // RX_PKTS read in the cycle of a first beat returns the old count
+  const uint64_t before = env.packets_accepted();
+  const uint64_t begin = env.cycle();
+  env.hold_until(begin + 4);
+  env.send(zero);
+  env.step(3);
+  const unsigned handle = env.apb_post(false, kRxPkts);
+  env.wait_until([&] { return env.apb_done(handle); }, 100, "the read");
+  env.expect(env.apb_result(handle).cycle == env.accept_log().back(), "the read missed the first beat's cycle");
+  env.expect(env.apb_result(handle).data == before, "RX_PKTS read %u in the cycle of a first beat, expected %llu",
+             env.apb_result(handle).data, (unsigned long long)before);
+  env.drain();
+  read_all_counters(env);
+}
+
+TB_TEST(registers, regs_counters) {
+  env.set_watchdog(1000000);
+  start(env, kt::kCtrlReset | 1u);
+  env.load_program(random_full_tree(env.rng()));
+  if (env.write(kEntThr, 0xA000)) env.error("ENT_THR write got PSLVERR");
+  std::vector<Frame> frames = env.pcap("tree_traffic");
+  for (const char *trace : {"parser_late_keep", "parser_ipv6_jumbo_len", "parser_truncated", "parser_fragment"}) {
+    const std::vector<Frame> more = env.pcap(trace);
+    frames.insert(frames.end(), more.begin(), more.end());
+  }
+  const std::vector<Frame> evicting = slice(env.pcap("random_new_flows"), 0, 300);
+  frames.insert(frames.end(), evicting.begin(), evicting.end());
+  env.ready_all(Ready::random(0.7));
+  env.set_pacing(Pacing::random_gaps, 1.0);
+  env.send(frames);
+
+  // Reads while traffic runs, then settled reads
+  while (!env.source_idle()) {
+    read_all_counters(env);
+    env.step(300);
+  }
+  env.drain();
+  env.flush_and_wait(200000);
+  env.drain();
+  read_all_counters(env);
+  env.expect(env.read(kRxPkts) == env.packets_accepted(), "RX_PKTS differs from the packets accepted");
+  env.expect(env.read(kVerdicts) == env.verdicts_seen(), "VERDICTS differs from the verdicts received");
+  env.expect(env.read(kExports) == env.exports_seen(), "EXPORTS differs from the exports received");
+  env.expect(env.read(kRxStalls) == env.stalls_since_reset(), "RX_STALLS %u, %llu stall cycles driven",
+             env.read(kRxStalls), (unsigned long long)env.stalls_since_reset());
+  uint64_t ports = 0;
+  for (unsigned port = 0; port < 4; ++port) ports += env.read(uint16_t(kRxPort0 + 4 * port));
+  env.expect(ports == env.packets_accepted(), "RX_PORT0..3 sum to %llu", (unsigned long long)ports);
+  check_flow_lives(env);
+}
+
+}  // namespace tb
