@@ -1,0 +1,59 @@
+# Kithairon-MAP build and test entry points.
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= $(ROOT)/build
+SEED ?= 1
+export KT_ROOT := $(ROOT)
+
+include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/synth.mk
+
+TOP_F := $(ROOT)/rtl/kt_top.f
+VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
+
+.PHONY: all lint lint-compile test elab model mutants ci
+all: lint test elab
+
+# ---------------------------------------------------------------------------
+# LINT: both shipped builds (RAM on flops for simulation, RAM on macros)
+# ---------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_top
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
+	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
+	$(SLANG) -q --top kt_top -f $(TOP_F)
+	$(SLANG) -q --top kt_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F)
+
+# Compile check only, for mutants
+lint-compile:
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(TOP_F) --top-module kt_top
+
+# ---------------------------------------------------------------------------
+# ELAB: the design as synthesis reads it
+# ---------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD) --top kt_top -f $(TOP_F)
+
+# ---------------------------------------------------------------------------
+# TESTS: each dv/<unit>/unit.mk appends its phony target to UNIT_TESTS
+# ---------------------------------------------------------------------------
+UNIT_TESTS :=
+include $(wildcard $(ROOT)/dv/*/unit.mk)
+-include $(ROOT)/model/model.mk
+
+test: $(UNIT_TESTS)
+
+# ---------------------------------------------------------------------------
+# MUTANTS: deliberate one-line faults, each run on a copy against its test
+# ---------------------------------------------------------------------------
+MUTANT_TESTS ?=
+mutants:
+	python3 $(ROOT)/dv/mutants/mutants.py run --build $(BUILD)/mutants $(if $(MUTANT_TESTS),--tests $(MUTANT_TESTS))
+
+# ---------------------------------------------------------------------------
+# CI
+# ---------------------------------------------------------------------------
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
