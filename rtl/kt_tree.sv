@@ -26,6 +26,7 @@ module kt_tree
   localparam int unsigned PosW = Levels - 1;
   localparam int unsigned LevelW = $clog2(Levels);
   localparam int unsigned HeapW = KT_NODE_IDX_W + 1;
+  localparam int unsigned FeatW = int'(FEAT_FLAGS) + 1;  // selects past the flags word read zero
 
   // ---------------------------------------------------------------------------
   // HEAP INDEX DECODE
@@ -77,17 +78,17 @@ module kt_tree
   // ---------------------------------------------------------------------------
   // LEVELS
   // ---------------------------------------------------------------------------
-  logic         [  Levels:0]           valid;
-  logic         [  Levels:0]           done;
-  logic         [  Levels:0][PosW-1:0] pos;
-  kt_feat_vec_t [  Levels:0]           feat;
-  kt_verdict_t  [  Levels:0]           vrd;
-  kt_node_t     [Levels-1:0]           rdata;
+  logic        [  Levels:0]                             valid;
+  logic        [  Levels:0]                             done;
+  logic        [  Levels:0][ PosW-1:0]                  pos;
+  logic        [  Levels:0][FeatW-1:0][KT_SAMPLE_W-1:0] feat;
+  kt_verdict_t [  Levels:0]                             vrd;
+  kt_node_t    [Levels-1:0]                             rdata;
 
   assign valid[0] = in_i.valid;
   assign done[0]  = !in_i.bank_valid;
   assign pos[0]   = '0;
-  assign feat[0]  = in_i.feat;
+  assign feat[0]  = in_i.feat[FeatW-1:0];
   assign vrd[0]   = entry_vrd;
 
   for (genvar l = 0; l < Levels; l++) begin : g_level
@@ -117,7 +118,7 @@ module kt_tree
   end
 
   logic unused_tail;
-  assign unused_tail  = ^{pos[Levels], feat[Levels]};
+  assign unused_tail  = ^{in_i.feat[KT_FEATURES-1:FeatW], pos[Levels], feat[Levels]};
 
   assign vrd_valid_o  = valid[Levels];
   assign vrd_o        = vrd[Levels];

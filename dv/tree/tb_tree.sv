@@ -57,6 +57,7 @@ module tb;
   int                      errors;
   int                      checked;
   int                      reads_checked;
+  int                      masked_reads;
   int                      fsel_seen        [   KT_FEATURES];
   int                      leaf_level       [KT_TREE_LEVELS];
   int                      equal_seen;
@@ -92,6 +93,14 @@ module tb;
       if (feature == int'(node.thr)) equal_seen++;
       index = 2 * index + 1 + ((feature >= int'(node.thr)) ? 1 : 0);
     end
+  endfunction
+
+  // A level-7 node reads back as a leaf with FSEL 0 and THR {10'b0, action, class}
+  function automatic kt_node_t read_view(logic bank, int index);
+    kt_node_t node;
+    node = model[bank][index];
+    if (index < (1 << (KT_TREE_LEVELS - 1)) - 1) return node;
+    return '{leaf: 1'b1, fsel: '0, thr: {10'b0, node.thr[5:4], node.thr[3:0]}};
   endfunction
 
   function automatic kt_verdict_t expected(kt_tree_in_t packet);
@@ -150,14 +159,13 @@ module tb;
       if (node_ridx == 8'd255) begin
         if (node_rdata !== '0) fail("read of index 255 is not zero");
       end else if (written[node_rbank][node_ridx]) begin
+        kt_node_t view;
+        view = read_view(node_rbank, int'(node_ridx));
         reads_checked++;
-        if (node_rdata !== model[node_rbank][node_ridx]) begin
+        if (view !== model[node_rbank][node_ridx]) masked_reads++;
+        if (node_rdata !== view) begin
           fail($sformatf(
-               "read bank %0d node %0d gives %h, model %h",
-               node_rbank,
-               node_ridx,
-               node_rdata,
-               model[node_rbank][node_ridx]
+               "read bank %0d node %0d gives %h, model %h", node_rbank, node_ridx, node_rdata, view
                ));
         end
       end
@@ -398,9 +406,10 @@ module tb;
     if (switches_seen == 0) fail("no bank switch between back-to-back packets");
     if (busy_writes_seen == 0) fail("no node write while the other bank is busy");
     if (reads_checked == 0) fail("no read-back checked");
+    if (masked_reads == 0) fail("no level-7 read-back that differs from the written word");
     $display(
-        "tree: %0d verdicts, %0d reads, %0d equal compares, %0d bank switches, %0d busy writes",
-        checked, reads_checked, equal_seen, switches_seen, busy_writes_seen);
+        "tree: %0d verdicts, %0d reads (%0d masked), %0d equal compares, %0d bank switches, %0d busy writes",
+        checked, reads_checked, masked_reads, equal_seen, switches_seen, busy_writes_seen);
     if (errors != 0) begin
       $display("%0d passed, %0d failed", 0, 1);
       $fatal(1, "tree: %0d errors", errors);
