@@ -581,7 +581,9 @@ Bits     Field       Meaning
 =======  ==========  ===================================================
 
 Node words read and write the shadow bank. A node that has not been written
-since power-up reads an undefined value.
+since power-up reads an undefined value. A level-7 node (heap index 127 to 254)
+keeps only its class and action, so it reads back as a leaf with FSEL 0 and
+THR bits 15:6 zero, whatever was written.
 
 PSLVERR
 -------

@@ -163,7 +163,8 @@ Item                     Size                          Implementation
 =======================  ============================  =====================
 Flow table               4 x 2,048 x 192 bits          20 macros, 2048x39
 Record queue             8 x 434 bits                  flops
-Tree programs            2 x 255 x 21 bits             flops
+Tree nodes, levels 0-6   2 x 127 x 21 bits             flops
+Tree leaves, level 7     2 x 128 x 6 bits              flops
 Verdict FIFO             16 x 64 bits                  flops
 Export FIFO              8 x 256 bits                  flops
 Entropy table            1,024 x 17 bits               constant logic

@@ -114,10 +114,13 @@ ApbResult Model::read_register(uint16_t addr, uint64_t cycle) const {
     return range;
   };
 
+  constexpr unsigned kLevel7First = 127;
   if (addr >= kRegNode) {
     const unsigned index = (addr - kRegNode) / 4;
     const BankImage &bank = *banks_[active_bank_ ^ 1u];
-    r.data = bank.nodes[index].word();
+    // Level-7 nodes keep only class and action and read back as leaves
+    r.data = index >= kLevel7First ? (0x80000000u | (bank.nodes[index].word() & 0x3Fu))
+                                   : bank.nodes[index].word();
     r.data_mask = bank.written[index] ? 0xFFFFFFFF : 0;
     return r;
   }

@@ -10,6 +10,11 @@ namespace {
 
 constexpr uint32_t kNodeMask = 0x800FFFFFu;  // leaf, feature select and threshold
 
+// Read-back of a written node word: level-7 nodes keep only class and action
+uint32_t readback(unsigned index, uint32_t written) {
+  return index >= 127 ? (0x80000000u | (written & 0x3Fu)) : (written & kNodeMask);
+}
+
 unsigned active_bank(Env &env) { return (env.status() & kActiveBank) ? 1 : 0; }
 
 void expect_bank(Env &env, size_t first, size_t count, unsigned bank, const char *what) {
@@ -188,7 +193,7 @@ TB_TEST(tree, tree_readback) {
     env.expect(!env.write(uint16_t(kNode + 4 * i), first[i]), "node %u write got PSLVERR", i);
   for (unsigned i = 0; i < kt::kNodes; ++i) {
     const uint32_t word = env.read(uint16_t(kNode + 4 * i));
-    env.expect(word == (first[i] & kNodeMask), "node %u reads 0x%08x, wrote 0x%08x", i, word, first[i]);
+    env.expect(word == readback(i, first[i]), "node %u reads 0x%08x, wrote 0x%08x", i, word, first[i]);
   }
   env.wait_sweep();
   env.expect(!env.commit(), "commit got PSLVERR");
@@ -198,13 +203,13 @@ TB_TEST(tree, tree_readback) {
   env.program(second);
   for (unsigned i = 0; i < kt::kNodes; ++i) {
     const uint32_t word = env.read(uint16_t(kNode + 4 * i));
-    env.expect(word == (second[i] & kNodeMask), "node %u reads 0x%08x, wrote 0x%08x", i, word, second[i]);
+    env.expect(word == readback(i, second[i]), "node %u reads 0x%08x, wrote 0x%08x", i, word, second[i]);
   }
   env.expect(!env.commit(), "commit got PSLVERR");
   for (unsigned i = 0; i < kt::kNodes; ++i) {
     const uint32_t word = env.read(uint16_t(kNode + 4 * i));
-    env.expect(word == (first[i] & kNodeMask), "node %u of the old bank reads 0x%08x, expected 0x%08x", i, word,
-               first[i] & kNodeMask);
+    env.expect(word == readback(i, first[i]), "node %u of the old bank reads 0x%08x, expected 0x%08x", i,
+               word, readback(i, first[i]));
   }
   const uint32_t status = env.status();
   env.expect((status & (kBank0Valid | kBank1Valid)) == (kBank0Valid | kBank1Valid),
