@@ -10,7 +10,7 @@ include $(ROOT)/tools/synth.mk
 TOP_F := $(ROOT)/rtl/kt_top.f
 VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
 
-.PHONY: all lint lint-compile test elab model mutants ci
+.PHONY: all lint lint-compile test elab model mutants ci coverage formal
 all: lint test elab
 
 # ---------------------------------------------------------------------------
@@ -38,6 +38,7 @@ elab:
 # ---------------------------------------------------------------------------
 UNIT_TESTS :=
 include $(wildcard $(ROOT)/dv/*/unit.mk)
+include $(ROOT)/dv/coverage.mk
 -include $(ROOT)/model/model.mk
 
 test: $(UNIT_TESTS)

@@ -893,5 +893,9 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("pipe-%ux%u: %u passed, %u failed\n", PIPE_SETS, PIPE_WAYS, passed, failed);
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(
+      ("coverage_pipe_" + std::to_string(PIPE_SETS) + "x" + std::to_string(PIPE_WAYS) + ".dat").c_str());
+#endif
   return failed == 0 && passed > 0 ? 0 : 1;
 }

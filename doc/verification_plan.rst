@@ -1,0 +1,468 @@
+=================
+Verification plan
+=================
+
+Kithairon-MAP is checked against one bit-exact transaction model, written
+from the interface specification without reference to the RTL. The model
+takes every accepted packet, APB access and stall cycle the block sees, and
+predicts each verdict, export record, register read and PSLVERR. Where the
+RTL and the model disagree, the interface specification decides which is
+fixed. Expected values always come from the model or from an independent
+implementation in a testbench, never from the design.
+
+Strategy
+========
+
+We verify at five levels, each aimed at the faults the others find least
+easily.
+
+* The reference model (``dv/model``) is a C++ transaction model of the whole
+  block. It follows the integer definitions of the Statistics and Entropy
+  estimate sections bit for bit, and its own self-test (``make test-model``)
+  checks it against a floating-point computation of the same formulas.
+* Unit testbenches cover the units whose state is hardest to reach from the
+  ports: the parser, the update pipeline with the flow table and scanner,
+  the feature ALU, the entropy estimator, the tree and the register file.
+  Each has its own reference, so a fault shared with the model is still
+  caught.
+* Top-level tests drive ``kt_top`` from a C++ harness that links the model
+  and checks every output cycle by cycle. Traffic comes from pcap traces
+  that scapy writes at test time.
+* Formal proofs and a Murphi model cover the ordering and forwarding rules
+  of the update pipeline at four sets and two ways, where simulation is
+  weakest.
+* Mutants and coverage measure how much of the RTL the tests actually
+  observe.
+
+Every simulation runs with assertions on, in the simulator and in
+Verilator. The top-level harness and the parser and pipe testbenches start
+every flop from a random value. Each top-level test runs in a process of its
+own on a fixed seed derived from ``SEED`` and the test name.
+
+Top-level harness
+=================
+
+The harness drives the receive stream, the three output sinks and an APB
+master. It checks on every cycle:
+
+* each output stream against the AXI4-Stream hold rules, and ``m_pkt``
+  beat by beat against the accepted input;
+* that ``s_axis_tready_o`` does not depend on ``s_axis_tvalid_i``;
+* every verdict and export record against the model, in order, with
+  ``next_seq`` never stepping back;
+* every APB read value and PSLVERR against the model, and that no access
+  waits except in the two cycles after reset;
+* that every valid and ready output is low while ``rst_ni`` is low.
+
+It also records the latency of every verdict, from first-beat acceptance to
+its transfer.
+
+A test fails on any model mismatch or assertion, on its watchdog, and on a
+drain that does not finish. The APB master drives random values on idle
+cycles and on ``pprot_i``, and the source fills unused byte lanes and the
+TUSER of later beats with junk.
+
+Tests by feature
+================
+
+Test names are those of ``make test-top``. ``make test-top-vl`` runs the
+same tests in Verilator, and a single test or group is selected with
+``TOP_TESTS``.
+
+Parsing and packet classes
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - A few clean TCP and UDP packets end to end.
+   * - ``parser_vlan``
+     - One and two tags of either TPID, and a third tag that makes the frame
+       non-IP.
+   * - ``parser_ipv4_options``, ``parser_tcp_options``
+     - Header lengths above the minimum move the ports and the payload
+       window.
+   * - ``parser_ipv6``
+     - IPv6 headers in both key modes.
+   * - ``parser_udp``
+     - UDP headers at two entropy settings.
+   * - ``parser_udp_padded``
+     - Ethernet padding is never payload.
+   * - ``parser_fragment``, ``parser_icmp``
+     - Non-first fragments and other protocols are keyed without L4.
+   * - ``parser_non_ip``, ``parser_ip_version``
+     - Non-IP frames, version fields that do not match the ethertype, IHL
+       and data offset below 5.
+   * - ``parser_truncated``
+     - TLAST inside each header the parser needs.
+   * - ``parser_short_window``
+     - An IP length that claims more bytes than arrived.
+   * - ``parser_late_keep``
+     - Keep faults before and after the record is formed.
+   * - ``parser_ipv6_jumbo_len``
+     - Length samples that saturate and the ``LEN_SAT`` counter.
+   * - ``parser_no_payload``, ``parser_short_payload``, ``entropy_payloads``
+     - Payloads of 0 to 32 bytes at each window size, all-zero and periodic
+       payloads.
+   * - ``parser_port_mode``
+     - The ingress port in the key in 4x25G mode and not in 1x100G mode.
+
+Flow table, update pipeline and statistics
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``one_flow``, ``four_flows_one_set``, ``two_flows_alternating``
+     - The three traffic patterns of the requirements at line rate, the last
+       two also back to back, with one index per flow and exact counts at the
+       flush.
+   * - ``random_flows``, ``random_new_flows``
+     - Random flows with output backpressure, and a pattern in which every
+       packet evicts once the sets are full.
+   * - ``new_flow_back_to_back``
+     - Two packets of a new flow in adjacent slots: the first inserts and
+       the second hits.
+   * - ``evict_race``
+     - A miss and a flush op right behind a hit on their victim. The export
+       includes the hit.
+   * - ``alias_flows``
+     - Keys that collide on set and tag share one entry.
+   * - ``phase_switch``
+     - One flow two packets past 2^k at each k from 8 to 12, so the length
+       and then the IAT statistics make their first exponential update.
+   * - ``accuracy_flush``
+     - Six 4,096-packet flows at k = 12, 11 and 8 with the trace's arrival
+       times. ``make test-pcap`` compares the exports with NumPy.
+   * - ``time_wrap``
+     - Arrival times across the 32-bit wrap, large time scales and saturated
+       IATs.
+   * - ``aging_timeout_zero``, ``aging_idle``
+     - Aging with a zero timeout under traffic, and aging of idle flows while
+       one flow stays refreshed.
+   * - ``flush_under_traffic``
+     - A flush while each traffic pattern runs at line rate. Every flow is
+       exported once and the walk ends.
+
+Decision tree
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``tree_random_full``, ``tree_shallow``, ``tree_deep_leaves``
+     - Full programs and programs with leaves from level 0 to 6.
+   * - ``tree_features``
+     - Every feature select in both banks and both key modes, on clean
+       traffic mixed with every parser corner.
+   * - ``tree_variance_order``
+     - The length variance code orders flows as their variance in double
+       precision does.
+   * - ``tree_commit_back_to_back``
+     - A commit at each cycle offset around a first beat. The packet in the
+       commit's cycle uses the old bank.
+   * - ``tree_busy_pslverr``, ``tree_commit_backpressure``
+     - Node writes and commits refused while the shadow bank has packets in
+       flight, also with ``m_vrd`` held.
+   * - ``tree_readback``, ``tree_no_program``
+     - Node read-back of both banks, and verdicts before any commit and
+       after a reset.
+
+Registers, backpressure and reset
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``regs_reset_values``
+     - Every register after reset, during the sweep and after it.
+   * - ``regs_pslverr``, ``regs_unaligned``
+     - Every PSLVERR case of the register map, and that a refused access
+       changes nothing.
+   * - ``regs_tscale``, ``regs_tscale_in_flight``
+     - The empty and idle rule of TSCALE, with a packet held in the parser
+       and with a first beat in the cycle of the access.
+   * - ``regs_same_cycle``
+     - A CTRL or ENT_THR write and a counter read in the cycle of a first
+       beat.
+   * - ``regs_counters``
+     - Every counter, read while traffic runs and after it settles.
+   * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
+     - Each output held in long stalls, all three together, and random
+       ready, with aging, evictions and keep faults in the traffic.
+   * - ``bp_pkt_hold``
+     - ``m_pkt`` held with a record that needs a third beat.
+   * - ``reset_mid_traffic``, ``reset_first_cycle``
+     - Reset in the middle of a frame with every output busy, and an APB
+       read, a write and a frame in the first cycle after reset.
+   * - ``random_mix``
+     - All traffic kinds with random register steps, ready patterns, pacing
+       and time rates.
+
+Unit testbenches
+================
+
+Each unit testbench runs in the simulator (``make test-<unit>``) and in
+Verilator (``make test-<unit>-vl``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - What it checks
+   * - parser
+     - Parser and metadata FIFO against a reference parser in the testbench.
+       CRCs against the published check values, no beat before the sweep,
+       directed frames in both port and key modes, again under
+       backpressure and gaps, two-beat frames back to back with ``m_pkt``
+       stalling, the admission limit with the FIFO not popped, random
+       traffic, and reset in mid-traffic with a frame in the first cycle
+       after it.
+   * - pipe
+     - Update pipeline, flow table and scanner against a serial C++ model,
+       at full size and at four sets by two ways. The scenarios cover the
+       traffic patterns, evictions behind a hit, flush and aging races,
+       random backpressure and reset in traffic. The bench also checks the
+       slot grid, the issue rule, the forced scanner slot and idle.
+   * - alu
+     - Feature ALU against the bit-exact model: every forwarding distance,
+       counts around the switch with k changing per op, variances near the
+       bottom and top of the range, reset with ops in flight and every
+       reciprocal of the exact phase. ``make accuracy`` compares the model
+       with double precision.
+   * - entropy
+     - Every table entry against its formula, the documented examples,
+       every m and n including reserved codes, random traffic and reset,
+       against the bit-exact model and the floating-point formula.
+   * - tree
+     - Tree against a reference walk: programs of every depth written into
+       one bank while the other carries traffic, index 255 dropped, and
+       reset in traffic.
+   * - regs
+     - Register file against a model of the register map: held accesses,
+       PSLVERR rules, bank and in-flight rules, counters with their wrap,
+       and random accesses.
+
+Formal and model checking
+=========================
+
+``formal/kt_pipe.sby`` places the update pipeline at four sets and two ways
+next to a serial shadow of the flow table, with an abstract ALU. It states
+five properties: ordering of writebacks, exclusive ownership (a flow in at
+most one way, and the table equal to the serial state), forwarding of the
+newest older op, nothing lost or duplicated in the export and verdict
+records, and progress of a waiting packet or scanner request. The ``bmc``
+task runs to depth 30 and the ``prove`` task uses induction of depth 4. The
+properties use the assertion macros, so outside the prover they are
+concurrent SVA that the simulator runs.
+
+``model/kt_update_pipe.m`` is a Murphi model of the same pipeline, cycle by
+cycle, with two ways and three flows. It checks that a flow occupies at most
+one way, that the drained RAM equals the serial model, that verdict and
+export credits are conserved, and that the export records owed match the
+serial model. Two faults of the first design review (a way freed at its own
+writeback, a victim export read from the RAM) can be switched on in it.
+
+Mutants
+=======
+
+``make mutants`` applies 30 one-line faults drawn once across the units, half
+of them in control logic, each to a copy of the RTL, and runs the unit test
+named for its file. The table of faults, with the test that catches each, is
+kept with the script once drawn.
+
+Coverage
+========
+
+``make coverage`` rebuilds the top-level harness and the unit testbenches in
+Verilator with line and branch counters (``--coverage-line``) and user cover
+points (``--coverage-user``), runs every test, merges the data with
+``verilator_coverage`` and reports the figures of ``rtl/*.sv`` alone. It
+writes annotated sources, an lcov file and the list of uncovered lines to
+``$(BUILD)/coverage``. The target fails if a test fails, if a data file is
+missing, if lines or branches fall below 90 %, or if a cover point of this
+plan is not hit.
+
+A line counts as covered when any block that contains it ran. Branches are
+the arms of ``if``, ``else``, ``?:`` and each case item, summed over all
+instances and all runs. Exclusions are listed in ``dv/coverage_waivers.txt``,
+each with its kind and reason, and anchored on source text, so a waiver that
+no longer matches exactly one line fails the run. There are four kinds:
+
+* ``elaboration``: constant functions that only compute localparams;
+* ``unreachable``: defaults of case statements that list every value;
+* ``assertion``: checker state that feeds assertions only;
+* ``cover``: a cover point whose condition cannot hold.
+
+An ``elaboration``, ``unreachable`` or ``cover`` waiver whose points are hit
+fails the run, because the reason no longer holds.
+
+Cover points
+------------
+
+The cover points of the plan are concurrent ``cover property`` statements in
+``dv/coverage``, bound into the RTL by the coverage build only, so the RTL is
+not changed for them. They are counted in the top-level tests. The cover
+points that the RTL carries itself (``KT_COVER``) count in every test and
+are required too. Verilator folds the cover points of one generate loop into
+one counter, so the plan writes points such as the forwarding distances out
+one by one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Area
+     - Cover points
+   * - Packet classes
+     - Keyed with L4 and keyed without L4, each for IPv4 and IPv6 keys. The
+       other IP version, non-IP and parse error.
+   * - Headers and payload
+     - One and two VLAN tags, saturated length, no payload, 1 to 31 payload
+       bytes, a full 32-byte window, a late keep fault, each ingress port in
+       4x25G mode.
+   * - Entropy
+     - Valid and invalid at each window m, valid at each n from 4 to 8, an
+       all-zero payload.
+   * - Flow table
+     - Hit, insertion into a free way and eviction of a victim, each in every
+       way. The first exponential update at each k from 8 to 12. Count and
+       IAT saturation.
+   * - Forwarding
+     - Distance 1 to 5 for each of the four statistics (length mean and
+       variance, IAT mean and variance) on an update.
+   * - Scanner
+     - Flush and aging ops issued while packets wait, and a scanner op
+       waiting for an export credit.
+   * - Exports
+     - Each reason: evicted, aged, flushed.
+   * - Tree
+     - A leaf, a low step and a high step at levels 0 to 6, and a leaf at
+       level 7. Packets on each bank, without a program, the first packet
+       with a program and a bank switch between consecutive packets.
+   * - Registers
+     - Each PSLVERR case: unmapped address, index 255 of the node window,
+       unaligned address, read-only register, partial strobes, CTRL out of
+       range, TSCALE above 20, TSCALE change while not idle, flush while
+       flushing, commit and node write while the shadow bank is busy. A
+       commit with the active bank busy, a commit in the cycle of a first
+       beat, and an access in the first cycle after reset.
+   * - Backpressure and reset
+     - ``m_pkt`` held, ``m_pkt`` held with a frame half through, all three
+       outputs held at once, the input stalled, issue waiting for a verdict
+       credit and for an export credit, and reset with a frame half
+       through.
+
+Two cover points carried by the RTL are waived as unreachable. In
+``kt_tree_stage`` at level 7 the equal-threshold cover needs a test node, and
+every level-7 node is a leaf. In ``kt_entropy`` the saturation cover needs a
+quotient of 2^16 or more. Taking the largest table entry of every order, the
+normalized sum stays at or below 0xFFFF for every m and n, as computed with
+the model's table, so the saturation guard is never needed.
+
+Targets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Measured as
+     - Make target
+   * - 148.8 Mpps with no input stall for one flow, four flows in one set
+       and random flows
+     - Input stall cycles at line rate
+     - ``make test-targets`` (``latency_line_rate``)
+   * - Verdict within 64 cycles of the first beat
+     - Largest latency, and verdicts over the bound
+     - ``make test-targets`` (``latency_line_rate``, ``latency_burst``,
+       ``latency_after_stall``)
+   * - Packet capacity during a flush under full load
+     - Mpps and flush cycles
+     - ``make test-targets`` (``flush_full_load``)
+   * - Means and variances within 0.5 % over 4,096-packet flows
+     - Worst relative error against double precision
+     - ``make accuracy``, ``make test-pcap``
+   * - Entropy within 2^-8 of the formula
+     - Worst error against the floating-point formula
+     - ``make test-entropy``, ``make entropy-error``
+   * - Two multipliers and 192 bits of state per flow
+     - Word-level products in the synthesis summary, and the flow table's
+       RAM word
+     - ``make synth``
+   * - 90 % of lines and branches, every cover point
+     - Figures of ``rtl/*.sv`` after waivers
+     - ``make coverage``
+
+Coverage results
+================
+
+One run of ``make coverage`` at ``SEED=1`` gave these figures after waivers.
+From an empty build folder it takes four to five minutes on eight cores,
+most of it in the Verilator builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``kt_entropy.sv``
+     - 151 of 156 (96.8 %)
+     - 36 of 41 (87.8 %)
+   * - ``kt_recip.sv``
+     - 116 of 118 (98.3 %)
+     - 78 of 80 (97.5 %)
+   * - the other 18 files
+     - 100 %
+     - 100 %
+   * - Total
+     - 2,398 of 2,405 (99.7 %)
+     - 1,560 of 1,567 (99.6 %)
+
+Every cover point of the plan and of the RTL was hit, apart from the two
+waived above.
+
+The seven lines and seven branches left are arms that run but that Verilator
+does not count. In ``term_of``, for example, the function ran 22,979,412
+times and its ``else`` arm 13,284,889 times, yet the ``return`` arm shows no
+count. It places no counter in an arm whose only statement is a
+``return``, so the case items of ``series_term`` in ``kt_entropy`` (lines 108
+to 112) and the ``if (!term.on) return`` arms of ``term_of`` and
+``newton_term`` in ``kt_recip`` never count. The entropy unit testbench runs
+every n, and the ALU unit testbench every reciprocal seed, some of which have
+an absent term. Writing these functions with a result variable would let
+them count.
+
+Not yet covered
+===============
+
+* The pipe unit testbench has its own C++ main, which does not write
+  Verilator coverage, so ``make coverage`` leaves it out. The update
+  pipeline, flow table and scanner are measured by the top-level tests alone.
+* Expression and toggle coverage are not measured, and there are no
+  covergroups, because Verilator's ``get_coverage()`` returns 0. Crosses such
+  as forwarding distance by phase are therefore not measured.
+* The cover points count in the Verilator build only. The simulator runs the
+  same tests without them.
+* Coverage is measured at one seed. Other seeds run in ``make test-top`` but
+  are not merged.
+* ``make formal`` and ``make model`` have no recipe in the Makefile yet, and
+  the mutant table has not been drawn, so none of them has been run as part
+  of this plan.

@@ -1,0 +1,59 @@
+# Line, branch and cover-point coverage of the RTL, measured by Verilator over
+# the top-level tests and the unit testbenches. Include after the unit fragments.
+
+COV_DIR := $(ROOT)/dv/coverage
+COV_BUILD := $(BUILD)/coverage
+COV_WORK := $(COV_BUILD)/work
+COV_DATA := $(COV_BUILD)/data
+COV_UNITS ?= parser pipe alu entropy tree regs
+COV_JOBS ?= 6
+COV_MIN ?= 90
+COV_BINDS := $(sort $(wildcard $(COV_DIR)/*.sv))
+COV_WAIVERS := $(ROOT)/dv/coverage_waivers.txt
+COV_RUNS := $(addprefix coverage-run-,top $(COV_UNITS))
+COV_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# The ordinary Verilator targets, rebuilt in their own folder with counters
+# added and the cover modules bound into the top level. The traffic traces
+# and their Python are those of the main build.
+COV_MAKE = $(MAKE) --no-print-directory -f $(COV_MAKEFILE) BUILD=$(COV_WORK) \
+  VERILATOR="$(VERILATOR) --coverage-line --coverage-user" TOP_VL_FLAGS="$(COV_BINDS)" \
+  TOP_PCAPS=$(TOP_PCAPS) TOP_PYTHON=$(TOP_PYTHON)
+
+$(TOP_VL_BIN): $(COV_BINDS)
+
+.PHONY: coverage $(COV_RUNS)
+
+# Each run has its own folder, because the unit benches write coverage.dat where they start
+$(COV_RUNS): coverage-run-%:
+	@echo "coverage: test-$*-vl"
+	@mkdir -p $(COV_DATA)/$*
+	@cd $(COV_DATA)/$* && $(COV_MAKE) test-$*-vl > run.log 2>&1 \
+	  || (touch failed; grep -E "FAIL|ERROR|Error" run.log | head -20; echo "test-$*-vl failed, log $(COV_DATA)/$*/run.log")
+
+coverage: top-pcaps
+	rm -rf $(COV_DATA) $(COV_WORK)/top/run-vl $(COV_BUILD)/annotated
+	@$(MAKE) --no-print-directory -f $(COV_MAKEFILE) -j$(COV_JOBS) $(COV_RUNS)
+	@cp $(COV_WORK)/top/run-vl/coverage_*.dat $(COV_DATA)/top/ 2>/dev/null || true
+	@status=0; \
+	for run in top $(COV_UNITS); do \
+	  if [ -e $(COV_DATA)/$$run/failed ]; then echo "FAIL: test-$$run-vl failed"; status=1; fi; \
+	done; \
+	for unit in $(COV_UNITS); do \
+	  if ! ls $(COV_DATA)/$$unit/*.dat > /dev/null 2>&1; then echo "FAIL: no coverage data from test-$$unit-vl"; status=1; fi; \
+	done; \
+	for test in $$($(COV_WORK)/top/vl/tb_top --list | cut -d' ' -f1); do \
+	  if [ ! -s $(COV_DATA)/top/coverage_$$test.dat ]; then echo "FAIL: no coverage data from $$test"; status=1; fi; \
+	done; \
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*/*.dat || exit 1; \
+	python3 $(COV_DIR)/coverage_report.py --data $(COV_BUILD)/merged.dat \
+	  --normalized $(COV_BUILD)/normalized.dat --rtl $(ROOT)/rtl --covers $(COV_DIR) \
+	  --waivers $(COV_WAIVERS) --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt \
+	  > $(COV_BUILD)/summary.txt || status=1; \
+	cat $(COV_BUILD)/summary.txt; \
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/normalized.dat \
+	  > /dev/null || status=1; \
+	$(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/normalized.dat || status=1; \
+	echo "annotated sources in $(COV_BUILD)/annotated, summary in $(COV_BUILD)/summary.txt"; \
+	exit $$status
