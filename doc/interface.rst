@@ -320,10 +320,12 @@ the table sweep has ended starts its walk when the sweep ends. A flow that is
 flushed and inserted again by its next packet is not flushed a second time in
 the same walk.
 
-A scanner operation takes an operation slot that no packet is waiting for. When
-packets wait in every slot, a pending scanner operation is still given one slot
-in every 64, so flush completes under any traffic and the packet capacity stays
-above 157 Mpps.
+A scanner operation takes an operation slot that no packet is waiting for.
+Once 63 packet operations have issued since the last scanner operation, a
+pending scanner operation is owed the next slot in which it can issue, and no
+packet issues before it. A slot left empty for lack of credits does not cancel
+the debt. Flush therefore completes under any traffic and any output stall
+that lets records drain, and the packet capacity stays above 157 Mpps.
 
 Table sweep
 -----------

@@ -175,12 +175,15 @@ module kt_flow_scanner
   // ---------------------------------------------------------------------------
   logic [RunW-1:0] run_d, run_q;
 
+  // Counts packet slots since the last scanner op. An empty slot does not
+  // restart the count, because the scanner may have been unable to use it
+  // (no export credit), and restarting would let packets starve a flush.
   always_comb begin
     run_d = run_q;
     if (slot_i) begin
-      if (!pkt_issue_i) begin
+      if (grant_i) begin
         run_d = '0;
-      end else if (run_q != RunW'(KT_FORCE_SCAN)) begin
+      end else if (pkt_issue_i && run_q != RunW'(KT_FORCE_SCAN)) begin
         run_d = run_q + 1'b1;
       end
     end

@@ -360,7 +360,8 @@ void Bench::observe() {
     if (pop && run_ == kForceScan && flush_active_exp_) error("scanner slot not forced");
     if (scan && exp_reserved_ >= kExpDepth) error("scanner op issued without export credit");
     if (!fifo_.empty() && !credits) credit_blocks_++;
-    run_ = pop ? std::min(run_ + 1, kForceScan) : 0;
+    // Packet slots since the last scanner op; an empty slot keeps the count
+    run_ = scan ? 0 : (pop ? std::min(run_ + 1, kForceScan) : run_);
   }
 
   const int64_t slot = static_cast<int64_t>(cycle_ / 3);

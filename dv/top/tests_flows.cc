@@ -321,6 +321,32 @@ TB_TEST(flows, flush_under_traffic) {
 }
 
 // Arrival times across the 32-bit wrap, at large time scales, and IATs that saturate
+// Flush while every packet evicts and m_exp drains slower than packets come,
+// so export credits run out at the scanner's owed slots. The walk must still
+// get one operation in every 64, and so ends within the bound of a
+// quarter-rate export stream.
+TB_TEST(flows, flush_export_backpressure) {
+  env.set_watchdog(5000000);
+  start(env);
+  aging_off(env);
+  const std::vector<Frame> frames = env.pcap("random_new_flows");
+  env.set_pacing(Pacing::back_to_back);
+  feed(env, frames, [&] { return env.packets_accepted() >= 64; }, 100000);
+
+  env.ready_exp(Ready::random(0.25));
+  const uint64_t first_cycle = env.cycle();
+  if (env.write(kCmd, kCmdFlush)) env.error("flush command got PSLVERR");
+  const uint64_t bound = uint64_t(kt::kPairs) * 64 * 4 * 11 / 10 + 4096;
+  uint64_t polls = 0;
+  feed(env, frames, [&] { return (++polls % 16) == 0 && !(env.status() & kFlushBusy); }, bound);
+  env.figure("flush_cycles_export_quarter_rate", double(env.cycle() - first_cycle), "cycles");
+
+  env.ready_exp(Ready::always());
+  env.clear_source();
+  env.drain();
+  check_flow_lives(env);
+}
+
 TB_TEST(flows, time_wrap) {
   env.set_watchdog(600000);
   start(env);
