@@ -1,0 +1,304 @@
+============================
+Update pipeline Murphi model
+============================
+
+``model/kt_update_pipe.m`` models ``kt_update_pipe`` together with the flow
+table RAM, the state forwarding of the feature ALU, the scanner's walk, the
+credits and the two output FIFOs, cycle by cycle, and checks it exhaustively
+against a serial model of the flow table. It was written from the pipeline
+timing (Microarchitecture, section Operation timeline) at the same time as
+the pipeline RTL, by an engineer who did not read that RTL. ``make model`` runs it outside CI with rumur (Debian package
+``rumur``), whose C output is compiled with ``-O2 -mcx16``. Everything it
+builds goes to ``$(BUILD)/model``.
+
+What is modelled
+================
+
+One set with two ways is shared by three flows, so a miss with both ways
+valid must evict. Every transition of the model is one slot of three cycles,
+and the three cycles are evaluated in turn inside it, so every stage acts in
+its own cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - In the model
+   * - Issue
+     - c0 of a slot. The op reserves an export credit, and a packet op also a
+       verdict credit. Both way RAMs are read.
+   * - Lookup
+     - c2. The RAM data is overlaid, way by way, with the valid bit, tag,
+       count and last arrival written by the newest of the ops one to five
+       slots older. Hit, victim choice, aging and flush decisions, the
+       forwarding distance and the export decision are made on this view.
+       An op that will not export returns its export credit.
+   * - Stats forwarding
+     - c13. The op takes the statistics from the result of the op at the
+       forwarding distance, or from its own RAM read when the distance is 0.
+   * - Result
+     - c15.
+   * - Writeback
+     - c16 (phase 1), in issue order. A victim's export record is formed from
+       the same forwarding source. The verdict is pushed.
+   * - In-flight table
+     - Indexed by slot age. Overlay fields are read up to age 5 and results
+       are kept to age 10. This is the lifetime rule, by which an entry lives
+       until the youngest op that read the RAM before its writeback has
+       formed its export.
+   * - Ops
+     - Packet (hit, or insert into the lowest invalid way, else the way idle
+       longest, ties to way 0), aging and flush, one way per scanner op.
+   * - Scanner
+     - Flush walks way 0 then way 1 once, and ``flush_busy`` falls at the
+       writeback of the op on the last way. Aging walks both ways in turn
+       and is paused while ``flush_busy`` is high. A walking flush is owed a
+       slot after two packet slots.
+   * - Consumers
+     - Either always ready, or stalling at will. Each takes at most one
+       record per slot. A credit returned by a record that leaves, or at
+       lookup, can be spent at the next issue.
+
+The abstractions are these.
+
+* Time moves one unit per issued op. The last arrival of an entry is kept as
+  its idle time, the number of ops issued since it was written, saturating
+  at 2. Aging evicts above a timeout of 1, so an entry written by the op just
+  before is spared and one written two ops earlier is not.
+* The packet count is kept modulo 2 and is carried by the in-flight table.
+  The statistics are an owner flow and an update count modulo 2, carried
+  through the ALU forwarding. Every op is compared with the serial model, so
+  one lost or repeated update shows at the op that makes it. Modulo 4 costs
+  about three and a half times the states.
+* Records carry their place in issue order as a distance from the record
+  the consumer expects next, which keeps absolute sequence numbers out of the
+  state. Fields that no later cycle reads are undefined.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Where it is checked
+   * - The bypassed view equals the serial set before the op
+     - Lookup, both ways: valid, tag, count, idle time
+   * - Way, action and export decision as in serial order
+     - Lookup
+   * - Count and last arrival after the op, and the victim's, as serial
+     - Lookup
+   * - Statistics after the op equal serial application
+     - Result (c15)
+   * - The export carries the victim's newest statistics
+     - Writeback
+   * - A flow occupies at most one way
+     - Every state (RAM) and every lookup view
+   * - The drained RAM equals the serial model
+     - Every state with no op in flight
+   * - Verdicts and exports leave in issue order, none lost or repeated
+     - Each record taken by a consumer
+   * - Credits conserved, no FIFO overflow
+     - Every state, every push
+   * - Every op writes back at c16, never a RAM write in phase 0
+     - Writeback and the end of the slot
+   * - A waiting packet with both credits issues within one slot
+     - Issue
+   * - At most two packets pass a walking flush
+     - Issue
+
+rumur's stuttering deadlock check is on. Its liveness pass proved about 6,000
+of 13 million per-state constraints a second on an early, smaller version of
+the model, so the bounded checks above stand in for it. Together they give
+progress. Every op writes back at a fixed cycle, every record reaches the
+head of its FIFO in order, credits are conserved, and a packet or flush op
+that can issue does so within its bound.
+
+Fifteen cover statements must be reached, or the run fails: forwarding from
+one slot back, a lookup seeing the op five slots back, an export formed from a
+result five slots back, the second packet of a new flow hitting in flight, a
+lookup seeing an eviction in flight, aging sparing a flow touched in flight,
+aging and flush evicting a flow with an update in flight, a miss evicting a
+victim with an update in flight, victim choice by idle time and by the tie
+rule, a packet waiting for credits, a flush taking a forced slot from a
+waiting packet, and both FIFOs full. The FIFOs fill only in the stall
+configuration, and the forced slot is not reachable there with two verdict
+credits, so each of these covers is written to pass in the configuration that
+cannot reach it.
+
+Results
+=======
+
+``make model`` runs two configurations of the same source. Stalls only take
+issue opportunities away, so the rate configuration, whose consumers never
+stall, already produces every op sequence the pipeline can see. The stall
+configuration checks the flow control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 16 16 16
+
+   * - Name
+     - Settings
+     - States
+     - Rules fired
+     - Time
+   * - rate
+     - 6 verdict credits, 2 export credits, consumers ready
+     - 1,244,787
+     - 7,969,806
+     - 38 s
+   * - stall
+     - 2 verdict credits, 2 export credits, both consumers stall
+     - 782,000
+     - 6,129,496
+     - 23 s
+
+Both end with no error and every cover reached. The times are rumur's own,
+on 8 cores shared with other jobs, and vary with that load. Across runs
+the rate configuration took 38 s to 68 s and the stall configuration 23 s to
+44 s, and the whole target took 100 s with the two compilations in the run
+shown. ``make model-check-fault`` takes two to three minutes, most of it on the
+third variant. Two larger variants of the rate configuration were run once
+by hand and also pass: a count and update count modulo 4 (4,265,076 states,
+169 s) and three export credits (1,878,102 states, 92 s). They stay out of
+``make model`` to keep it well inside five minutes. The target has not been
+run on fewer cores. rumur spreads the search over all of them, so two cores
+should take about four times as long.
+
+``make model-check-fault`` builds three broken variants from one constant,
+``FAULT``, and passes only if each fails on its own property. They run on
+one thread so that rumur reports the shortest trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 12 13
+
+   * - ``FAULT``
+     - Property that fails
+     - Slots
+     - States
+   * - ``FAULT_FREE_AT_WB``
+     - Bypassed view equals the serial set
+     - 6
+     - 3,656
+   * - ``FAULT_EXPORT_FROM_RAM``
+     - Export carries the victim's newest statistics
+     - 7
+     - 17,670
+   * - ``FAULT_RUN_RESTARTS``
+     - At most two packets pass a walking flush
+     - 10
+     - 959,145
+
+Counterexamples
+===============
+
+Slot s issues at cycle 3s. Each case below should become a directed
+top-level test, and the cycle offsets are the ones the test must hit.
+
+Entry freed at writeback. This is the first review finding.
+
+* Stimulus: a packet of a new flow A in slot 0, no op in slots 1 to 4, and
+  a flush starting in slot 5.
+* Expected: A is inserted in way 0. The flush op reads the RAM at cycle 15,
+  one cycle before A's writeback, and its lookup still sees A through the
+  in-flight table. It evicts A and exports it (count 1, the statistics of its
+  first packet). In the microarchitecture the overlay happens at cycle 16, in
+  the cycle of A's writeback.
+* Seen: A's entry was freed at its writeback (cycle 16), so the flush sees
+  way 0 invalid, exports nothing, and A stays in the table after the flush.
+  With a packet of A in slot 5 instead of the flush, the packet misses and
+  inserts A again with count 1.
+* Test: second packet of a new flow exactly five slots after the first
+  (hit, count 2, no new-flow flag), and the same with a flush or an aging op
+  (timeout 0) in place of the second packet.
+
+Export formed from the RAM read. This is the second review finding.
+
+* Stimulus: a packet of a new flow A in slot 0 and a flush starting in
+  slot 1.
+* Expected: the flush op reads the RAM at cycle 3, before A's writeback,
+  sees A at lookup through the in-flight table, and its export at cycle 19
+  carries A's state after that packet.
+* Seen: the export is taken from the RAM read at cycle 3, which holds no
+  valid entry, so A's statistics are lost from the record.
+* Test: a flush, an aging op and a miss that picks the victim, each one slot
+  behind the packet that inserted or updated the victim, with the export
+  checked against the model.
+
+Forced slot count restarted by an empty slot. This is the rule "forced after
+63 consecutive packet slots" read literally, so that any slot without a packet
+restarts the count.
+
+* Stimulus: packets of A (slot 0) and B (slot 1) fill both ways. A flush
+  starts in slot 2 and evicts A. Packets of A (slot 3) and C (slot 4) pass
+  the walking flush, and C evicts B, so both export credits are held. The
+  owed slot 5 is empty for lack of an export credit. The consumers take
+  the records in slots 6 to 8, and a packet of B arrives in slot 9.
+* Expected: the flush op for way 1 takes slot 9, the first slot with a free
+  export credit, and the packet waits one slot.
+* Seen: the empty slot restarted the count, so the packet takes slot 9 and
+  the walk is passed again. Under steady export backpressure this repeats
+  and the flush never ends.
+* Test: flush under line-rate traffic that evicts on every miss, with
+  ``m_exp`` held so that export credits run out when the forced slot falls
+  due, then released one record at a time. No more than 63 packet ops may
+  issue between two flush ops, and the flush must complete.
+
+What the model leaves out
+=========================
+
+* More than one set, so the set compare of the bypass, and four ways. The
+  formal proof at four sets and two ways covers the set compare.
+* Tag collisions, count saturation, the exact and exponential phases, the
+  arithmetic of the statistics, and the wrap of 32-bit arrival times.
+* Arrival times earlier than issue, ties in idle time other than at the
+  saturation value, and timeouts other than one unit.
+* Not-keyed packets, the reset sweep, reset in mid-traffic, the entropy
+  unit, the tree and its banks, occupancy, ``idle_o``, and the export fields
+  ``op_time`` and ``next_seq``. The verdict is pushed at writeback rather than
+  at the tree output, which only delays credit return.
+* The statistics are forwarded once, at c13. The microarchitecture takes
+  each statistic at its own ALU cycle, and exports the state the evicting op
+  started from, which must come from the same source.
+* Full sizes: the forced scanner slot falls after 2 packet slots instead of
+  63, and there are 6 or 2 verdict credits and 2 export credits instead of
+  16 and 8. Smaller depths make stalls more frequent.
+* The aging timer may fire in any slot without a packet and does not wait
+  for one, so aging is never owed a forced slot. The rule is checked for
+  flush only and applies to aging in the same way.
+
+Decisions the specification must state
+======================================
+
+* The forwarding source of a way is the newest op one to five slots older
+  that writes it. An eviction in flight makes the way invalid for younger
+  ops and hides older writers, and a scanner op that finds its way invalid
+  writes nothing and is no source.
+* An aging op that finds its way valid and not expired writes the entry back
+  unchanged (``ALU_PASS``), so it is a forwarding source like an update. The
+  model checks this form. If it writes nothing instead, it must not be
+  named as a source.
+* The export decision is made once, at lookup, on the bypassed view, and an
+  op that will not export returns its export credit there.
+* The export carries the count and last arrival of the lookup view and the
+  statistics of the forwarding source. A result must stay readable until the
+  youngest op that read the RAM before its writeback has formed its export,
+  which is 31 cycles after its issue (slot age 10).
+* A scanner op may take a slot in which the waiting packet lacks only a
+  verdict credit, if an export credit is free.
+* The forced scanner slot counts packet slots since the scanner's last op.
+  An empty slot must not restart the count, otherwise export backpressure
+  starves flush and aging (third counterexample).
+* A flush walk starts at pair 0, aging keeps its own position and resumes
+  there, and aging is paused from the flush request until ``flush_busy``
+  falls.
+* ``flush_busy`` falls at the writeback of the op on the last pair, even
+  when that op finds the way invalid.
+* A credit returned in a cycle can be spent at the next issue.
+* The victim is the way with the largest idle time (now minus last arrival),
+  ties to the lowest way, and aging evicts when the idle time is strictly
+  greater than the timeout.

@@ -1,0 +1,74 @@
+# MODEL CHECKING OF THE UPDATE PIPELINE
+
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -std=c11 -O2 -mcx16
+MODEL_SRC := $(ROOT)/model/kt_update_pipe.m
+MODEL_OUT := $(BUILD)/model
+
+# Configurations: constants replaced in the model source
+MODEL_CONFIGS := rate stall
+MODEL_SET_rate :=
+MODEL_SET_stall := VRD_DEPTH=2 VRD_STALLS=1 EXP_STALLS=1
+
+# Broken variants and the property each must violate
+MODEL_FAULTS := free_at_wb export_from_ram run_restarts
+MODEL_SET_free_at_wb := FAULT=FAULT_FREE_AT_WB
+MODEL_SET_export_from_ram := FAULT=FAULT_EXPORT_FROM_RAM
+MODEL_SET_run_restarts := FAULT=FAULT_RUN_RESTARTS
+MODEL_EXPECT_free_at_wb := bypassed set view equals the serial set
+MODEL_EXPECT_export_from_ram := export carries the victim's newest stats
+MODEL_EXPECT_run_restarts := no more than FORCE_SCAN packets pass a walking flush
+
+model_name = $(word 1,$(subst =, ,$(1)))
+model_value = $(word 2,$(subst =, ,$(1)))
+model_sed = -e '' $(foreach s,$(1),-e 's/^\(  $(call model_name,$(s)):\) [^;]*;/\1 $(call model_value,$(s));/')
+model_grep = $(foreach s,$(1),grep -q '^  $(call model_name,$(s)): $(call model_value,$(s));' $(2) &&) true
+
+.PHONY: model model-check-fault model-tool
+
+model-tool:
+	@command -v $(RUMUR) >/dev/null || { echo "model: $(RUMUR) not found (Debian package rumur)"; exit 1; }
+
+# variant source, verifier source and verifier
+define model_variant
+$(MODEL_OUT)/$(1).m: $(MODEL_SRC) $(ROOT)/model/model.mk | model-tool
+	@mkdir -p $(MODEL_OUT)
+	sed $(call model_sed,$(2)) $$< > $$@
+	@$(call model_grep,$(2),$$@) || { echo "model: a constant of $(1) was not replaced"; rm -f $$@; exit 1; }
+
+$(MODEL_OUT)/$(1).c: $(MODEL_OUT)/$(1).m
+	$(RUMUR) $(3) --output $$@ $$<
+
+$(MODEL_OUT)/$(1): $(MODEL_OUT)/$(1).c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
+endef
+
+$(foreach c,$(MODEL_CONFIGS),$(eval $(call model_variant,$(c),$(MODEL_SET_$(c)),--quiet)))
+$(foreach f,$(MODEL_FAULTS),$(eval $(call model_variant,fault_$(f),$(MODEL_SET_$(f)),--quiet --threads 1)))
+
+# Each configuration must be explored to the end with no error.
+model: $(addprefix $(MODEL_OUT)/,$(MODEL_CONFIGS))
+	@cd $(MODEL_OUT) && for c in $(MODEL_CONFIGS); do \
+	  start=$$(date +%s); \
+	  ./$$c > $$c.log 2>&1; rc=$$?; \
+	  end=$$(date +%s); \
+	  states=$$(grep -E '^[[:space:]]+[0-9]+ states, ' $$c.log | sed 's/^[[:space:]]*//'); \
+	  if [ $$rc -ne 0 ] || ! grep -q 'No error found' $$c.log; then \
+	    echo "model $$c: FAIL after $$((end - start)) s, see $(MODEL_OUT)/$$c.log"; \
+	    grep -m1 -E 'failed|error' $$c.log; exit 1; \
+	  fi; \
+	  echo "model $$c: pass, $$states wall $$((end - start)) s"; \
+	done
+
+# Each broken variant must fail on its own property.
+model-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(MODEL_FAULTS))
+	@cd $(MODEL_OUT) && \
+	$(foreach f,$(MODEL_FAULTS), \
+	  ./fault_$(f) > fault_$(f).log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] || ! grep -q "Assertion failed: .*$(MODEL_EXPECT_$(f))" fault_$(f).log; then \
+	    echo "model fault $(f): NOT CAUGHT, see $(MODEL_OUT)/fault_$(f).log"; exit 1; \
+	  fi; \
+	  echo "model fault $(f): caught, $(MODEL_EXPECT_$(f)), $$(grep -c '^Rule' fault_$(f).log) slots"; \
+	  grep -E '^(Rule|Startstate)' fault_$(f).log | sed 's/^/    /'; \
+	)
