@@ -150,6 +150,10 @@ Flow table, update pipeline and statistics
    * - ``flush_under_traffic``
      - A flush while each traffic pattern runs at line rate. Every flow is
        exported once and the walk ends.
+   * - ``flush_export_backpressure``
+     - A flush while every packet evicts and ``m_exp`` takes a record in one
+       cycle of four. The walk must end within the bound of one scanner
+       operation in every 64.
 
 Decision tree
 -------------
@@ -271,11 +275,18 @@ properties use the assertion macros, so outside the prover they are
 concurrent SVA that the simulator runs.
 
 ``model/kt_update_pipe.m`` is a Murphi model of the same pipeline, cycle by
-cycle, with two ways and three flows. It checks that a flow occupies at most
-one way, that the drained RAM equals the serial model, that verdict and
-export credits are conserved, and that the export records owed match the
-serial model. Two faults of the first design review (a way freed at its own
-writeback, a victim export read from the RAM) can be switched on in it.
+cycle, with one set, two ways and three flows, in two configurations (full
+rate, and stalling consumers with few credits). It checks that a flow
+occupies at most one way, that every op sees the serial state, that the
+drained RAM equals the serial model, that credits are conserved, that records
+leave in order, and that a walking flush is passed by at most the forced-slot
+count of packets. ``make model`` runs it outside CI, and
+``make model-check-fault`` switches on three faults in the model (a way freed
+at its own writeback, a victim export read from the RAM, a forced-slot count
+restarted by an empty slot) and requires each to be caught. The third was a
+real fault of the scanner, and ``flush_export_backpressure`` now covers it at
+the top level. The model's note (Update pipeline Murphi model) lists what it
+leaves out.
 
 Mutants
 =======
