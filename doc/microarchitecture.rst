@@ -136,17 +136,39 @@ multiplier B.
 =====  ======================================================================
 Cycle  Work
 =====  ======================================================================
-0-2    Reciprocal: seed table entry, Newton step as two shift-and-add trees
-2      Mean read (forwarding source chosen at 1)
-3      Product delta x r (slot phase 0)
-4-5    New mean added and registered. The mean recurrence is cycles 2 to 5.
-5      delta2 formed
+0      Reciprocal divisor normalized
+1      Reciprocal table entry, and the Newton step as six shifted copies of
+       the divisor reduced to two words. Mean source chosen and x - mean
+       formed against it.
+2      Reciprocal words added and captured. delta formed and normalized.
+       Operands of the first product registered.
+3      Product delta x r (slot phase 0). Prior mean read.
+4      Product shifted onto the mean grid (the step) and registered
+5      New mean added and registered. The step recurrence is cycles 2 to 5
+       and the mean recurrence cycles 3 to 6.
+6      x - mean' formed for delta2, both signs
+7      delta2 normalized, operands of the second product registered
 8      Product delta x delta2 (slot phase 2)
-9      Variance read, grid alignment
-10     Product (p - var) x r (slot phase 1)
+9      Variance read, grid alignment, operands of the third product
+       registered
+10     Product (p - var) x r (slot phase 1), shifted onto the result grid
 11     Add and normalize (a shift of at most three places)
 12     Result. The variance recurrence is cycles 9 to 12.
 =====  ======================================================================
+
+The step is added to the mean one cycle after the next operation on the
+flow forms its delta. When that operation is one slot behind, it forms
+x - mean at cycle 1 against the predecessor's base, which is the
+predecessor's old mean, or its new mean when a first sample or an init sets
+it outright. At cycle 2 it subtracts the predecessor's step inside its own
+delta add. The step already holds the rounding of the mean update, so the
+delta is exactly x - mean'. This keeps the shift of the product and the
+mean add in different stages.
+
+The reciprocal writes its Newton step r0 x (2 - m x r0) as
+z x 2^28 - n x z^2. Each table entry holds z^2 as six signed powers of two,
+so the step is a constant and six shifted copies of n, and only the add of
+cycle 2 has a carry chain.
 
 Each multiplier takes the three products of one operation in three different
 slot phases, so operations in consecutive slots never compete for a

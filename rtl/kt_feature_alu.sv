@@ -18,13 +18,28 @@ module kt_feature_alu
   // schedule, length on multiplier A and IAT on multiplier B. The three
   // products of an op fall in three different slot phases, and each state
   // loop closes in three cycles, so an op three cycles behind reads its
-  // predecessor's mean at MeanUse and variance at VarUse from a register.
+  // predecessor's state from a register: the base at MeanSrc, the step at
+  // MeanUse, the mean at MeanRead and the variance at VarUse.
+  //
+  // The shifted product (the step) is registered before it is added, so the
+  // new mean is ready one cycle after the next op of the flow forms its delta.
+  // That op starts from x - base and folds the step into its own delta add.
+  // The step already holds the rounding of the mean update, so this gives
+  // exactly x - mean'.
+  //
+  // Multiplier operands are chosen and registered in the cycle before each
+  // product, and the product of DiffMul leaves the multiplier already shifted
+  // onto the variance grid.
   localparam int unsigned Last = KT_ALU_LAT;
+  localparam int unsigned MeanSrc = 1;  // x - mean against the source, both signs
+  localparam int unsigned RecipOut = 2;  // reciprocal captured
   localparam int unsigned MeanUse = 2;  // delta = x - mean, normalized
   localparam int unsigned MeanMul = 3;  // delta * r
-  localparam int unsigned MeanAdd = 4;  // mean' = mean + delta * r
-  localparam int unsigned MeanOut = 5;  // mean' in a register
-  localparam int unsigned Delta2 = 5;  // delta2 = x - mean', normalized
+  localparam int unsigned MeanRead = 3;  // prior mean and base
+  localparam int unsigned MeanStep = 4;  // step = +-round(|delta| * r), shifted
+  localparam int unsigned MeanAdd = 5;  // mean' = base + step
+  localparam int unsigned MeanOut = 6;  // mean' in a register
+  localparam int unsigned Delta2 = 6;  // delta2 = x - mean', normalized one stage later
   localparam int unsigned VarMul = 8;  // delta * delta2
   localparam int unsigned VarUse = 9;  // p - var on a common grid
   localparam int unsigned DiffMul = 10;  // (p - var) * r
@@ -35,8 +50,14 @@ module kt_feature_alu
       || VarMul % KT_SLOT == DiffMul % KT_SLOT) begin : g_phase_clash
     $error("two products of one op share a slot phase");
   end
-  if (MeanOut - MeanUse != KT_SLOT || Last - VarUse != KT_SLOT || VarAdd + 1 != Last) begin : g_loop
+  if (MeanRead + 1 != MeanSrc + KT_SLOT || MeanStep + 1 != MeanUse + KT_SLOT
+      || MeanOut - MeanRead != KT_SLOT || MeanAdd + 1 != MeanOut || Last - VarUse != KT_SLOT
+      || VarAdd + 1 != Last) begin : g_loop
     $error("a state loop is not one slot long");
+  end
+  if (RecipOut + 1 != MeanMul || MeanUse + 1 != MeanMul || Delta2 + 2 != VarMul
+      || VarUse + 1 != DiffMul) begin : g_operands
+    $error("an operand is not formed in the cycle before its product");
   end
 
   // ---------------------------------------------------------------------------
@@ -46,6 +67,8 @@ module kt_feature_alu
   localparam int unsigned SampleW = KT_SAMPLE_W;
   localparam int unsigned FracW = KT_MEAN_FRAC_W;
   localparam int unsigned MagW = MeanW;  // |x - mean| < 2^33
+  localparam int unsigned GapW = MeanW + 1;  // x * 2^17 - mean, signed
+  localparam int unsigned StepW = MeanW + 2;  // twice a mean or gap, and a rounding bit
   localparam int unsigned LeadW = 6;
   localparam int unsigned ManW = 16;  // multiplier operands
   localparam int unsigned ProdW = 2 * ManW;
@@ -66,25 +89,41 @@ module kt_feature_alu
     logic [ManW-1:0]  man;
   } delta_t;
 
-  // x * 2^17 - mean as sign, lead and a 16-bit mantissa with its top bit set
-  function automatic delta_t delta_of(input logic [SampleW-1:0] sample,
-                                      input logic [MeanW-1:0] mean);
-    delta_t delta;
-    logic [MeanW:0] scaled, above;
-    logic [MagW-1:0] below, magnitude;
-    scaled     = {1'b0, sample, FracW'(0)};
-    above      = scaled - {1'b0, mean};
-    below      = mean - scaled[MagW-1:0];
-    delta.neg  = above[MeanW];
-    delta.zero = (scaled[MeanW-1:0] == mean);
-    magnitude  = delta.neg ? below : above[MagW-1:0];
-    delta.lead = '0;
+  typedef struct packed {
+    logic             neg;
+    logic             zero;
+    logic [LeadW-1:0] lead;
+    logic [MagW-1:0]  magnitude;
+  } delta_raw_t;
+
+  // D = x * 2^17 - mean as sign, lead and magnitude, from D and -D
+  function automatic delta_raw_t scan_of(input logic [GapW-1:0] gap,
+                                         input logic [MagW-1:0] gap_neg);
+    delta_raw_t raw;
+    raw.neg = gap[GapW-1];
+    raw.zero = (gap == '0);
+    raw.magnitude = raw.neg ? gap_neg : gap[MagW-1:0];
+    raw.lead = '0;
     for (int i = 0; i < MagW; i++) begin
-      if (magnitude[i]) begin
-        delta.lead = LeadW'(i);
+      if (raw.magnitude[i]) begin
+        raw.lead = LeadW'(i);
       end
     end
-    delta.man = ManW'({magnitude, (ManW - 1)'(0)} >> delta.lead);
+    return raw;
+  endfunction
+
+  // The 16-bit mantissa of D, its top bit set
+  function automatic logic [ManW-1:0] man_of(input logic [MagW-1:0] magnitude,
+                                             input logic [LeadW-1:0] lead);
+    return ManW'({magnitude, (ManW - 1)'(0)} >> lead);
+  endfunction
+
+  function automatic delta_t normal_of(input delta_raw_t raw);
+    delta_t delta;
+    delta.neg  = raw.neg;
+    delta.zero = raw.zero;
+    delta.lead = raw.lead;
+    delta.man  = man_of(raw.magnitude, raw.lead);
     return delta;
   endfunction
 
@@ -107,6 +146,8 @@ module kt_feature_alu
   logic [ Features-1:0] exact;
   logic [1:0] slot_q, slot_now;
   logic seen_q;  // an op has aligned the slot phase
+  logic mul_var_q, mul_diff_q;  // operands for VarMul or DiffMul are chosen in this cycle
+  logic var_next_q;  // the op at VarUse takes the variance of the op one slot ahead
 
   // Switch exponent and phase of each feature (length c = P, IAT c = P - 1)
   always_comb begin
@@ -150,8 +191,22 @@ module kt_feature_alu
     end
   end
 
+  // Selects decoded a cycle early, so the operand registers and the variance
+  // read do not wait for them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_var_q  <= 1'b0;
+      mul_diff_q <= 1'b1;
+      var_next_q <= 1'b0;
+    end else begin
+      mul_var_q  <= ctrl_q[VarMul-2].valid && !ctrl_q[MeanMul-2].valid;
+      mul_diff_q <= !ctrl_q[VarMul-2].valid && !ctrl_q[MeanMul-2].valid;
+      var_next_q <= ctrl_q[VarUse-1].fwd == KT_FWD_W'(1);
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // RECIPROCALS, READY AT MeanMul
+  // RECIPROCALS, CAPTURED AT THE END OF RecipOut
   // ---------------------------------------------------------------------------
   logic [ManW-1:0] recip_man[Features];
   logic [RShiftW-1:0] recip_shift[Features];
@@ -219,160 +274,241 @@ module kt_feature_alu
   for (genvar f = 0; f < Features; f++) begin : g_feature
     // Slot registers, by capture stage
     delta_t delta_q[slot_of(VarMul, MeanUse)+1];
-    logic [MeanW-1:0] mean_prior_q[slot_of(Last, MeanUse)+1];
-    logic [ManW-1:0] r_man_q[slot_of(DiffMul, MeanMul)+1];
-    logic [RShiftW-1:0] r_shift_q[slot_of(VarUse, MeanMul)+1];
-    logic [MeanW-1:0] mean_new_q[slot_of(MeanUse + KT_SLOT * KT_FWD_MAX - 1, MeanAdd)+1];
-    delta_t delta2_q;  // Delta2 to VarMul
+    logic [MeanW-1:0] mean_prior_q[slot_of(Last, MeanRead)+1];
+    logic [ManW-1:0] r_man_q[slot_of(DiffMul-1, RecipOut)+1];
+    logic [RShiftW-1:0] r_shift_q[slot_of(VarUse, RecipOut)+1];
+    logic [MeanW-1:0] mean_new_q[slot_of(MeanSrc + KT_SLOT * KT_FWD_MAX, MeanAdd)+1];
+    logic [MeanW-1:0] mean_pre_q;  // MeanSrc to MeanRead, fwd other than 1
+    logic [MeanW-1:0] base_q;  // MeanRead to MeanAdd
+    logic [GapW-1:0] gap2_q;  // x * 2^17 - mean', Delta2 to VarMul
+    logic [MagW-1:0] gap2_neg_q;
     logic signed [OffW-1:0] k_q;  // ld + ld2 - 1, Delta2 + 1 to VarUse
     logic p_zero_q;
     logic diff_neg_q;  // VarUse to Last
     logic [BiasW-1:0] exp0_q;  // G + 51
-    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-diff_shift
     kt_var_t var_prior_q;
     kt_var_t var_new_q[slot_of(VarMul + KT_SLOT * KT_FWD_MAX, VarAdd)+1];
 
     // Registers read one stage later
-    logic [ProdW-1:0] product_q;
-    logic [MeanW-1:0] mean_pre_q;
+    logic [ManW-1:0] mul_a_q, mul_b_q;
+    logic [RShiftW-1:0] product_shift_q;  // qg = Q * 2^-shift, at DiffMul only
+    logic [  ProdW-1:0] product_q;
+    logic [GapW-1:0] gap_q, gap_neg_q;  // x * 2^17 - source, both signs
     logic signed [OffW-1:0] mean_shift_q;  // increment = product * 2^-(shift - 1)
+    logic [StepW-1:0] step_q;
+    logic [StepW-1:0] handoff_q;  // the step, if the next op takes it
     kt_var_t var_pre_q;
     logic signed [OffW-1:0] u_pre_q;
-    logic [ManW-1:0] diff_q;
     logic signed [OffW-1:0] var_shift_q;  // vg = f * 2^var_shift
     logic [GridW-1:0] var_grid_q;
     logic signed [OffW-1:0] u_cand_q[4];
+    logic [BiasW-1:0] exp_cand_q[4];  // exponent after a normalization shift of 0 to 3
+    logic [3:0] floor_q;  // a shift of this many places reaches the exponent floor
+    logic [1:0] floor_shift_q;  // the shift that stops at the floor
     logic signed [OffW-1:0] u_zero_q, u_pass_q;
     logic signed [OffW-1:0] u_new_q;  // offset of the result against the next op's p
 
     assign mean_out[f] = mean_new_q[slot_of(Last, MeanAdd)];
-    assign mean_prior_out[f] = mean_prior_q[slot_of(Last, MeanUse)];
+    assign mean_prior_out[f] = mean_prior_q[slot_of(Last, MeanRead)];
     assign var_out[f] = var_new_q[0];
     assign var_prior_out[f] = var_prior_q;
 
     // MULTIPLIER (A for length, B for IAT)
     // One operand pair per cycle: an op is at MeanMul, VarMul or DiffMul,
-    // never two, because those stages lie in different slot phases.
-    logic [ManW-1:0] mul_a, mul_b;
-    delta_t delta_var;  // its lead is not needed at VarMul
+    // never two, because those stages lie in different slot phases. The
+    // operands are chosen and registered in the cycle before.
+    logic [ManW-1:0] mul_a, mul_b, diff_abs;
+    logic [  ProdW-1:0] product;
+    logic [RShiftW-1:0] diff_shift;
+    delta_t delta_use, delta_var;  // the lead of delta_var is not needed at VarMul
+    logic [ ManW-1:0] delta2_man;
     logic [LeadW-1:0] lead_var_unused;
 
-    assign delta_var = delta_q[slot_of(VarMul, MeanUse)];
+    assign delta_var = delta_q[slot_of(VarMul-1, MeanUse)];
     assign lead_var_unused = delta_var.lead;
 
     always_comb begin
-      mul_a = diff_q;
-      mul_b = r_man_q[slot_of(DiffMul, MeanMul)];
-      if (ctrl_q[MeanMul].valid) begin
-        mul_a = delta_q[slot_of(MeanMul, MeanUse)].man;
-        mul_b = recip_man[f];
-      end else if (ctrl_q[VarMul].valid) begin
-        mul_a = delta_var.man;
-        mul_b = delta2_q.man;
+      mul_a = '0;
+      mul_b = '0;
+      if (ctrl_q[MeanMul-1].valid) begin
+        mul_a |= delta_use.man;
+        mul_b |= recip_man[f];
+      end
+      if (mul_var_q) begin
+        mul_a |= delta_var.man;
+        mul_b |= delta2_man;
+      end
+      if (mul_diff_q) begin
+        mul_a |= diff_abs;
+        mul_b |= r_man_q[slot_of(DiffMul-1, RecipOut)];
+      end
+    end
+
+    // The product of DiffMul is shifted onto the variance grid here, so
+    // that VarAdd holds only its add and the normalization.
+    assign product = mul_a_q * mul_b_q;
+
+    always_ff @(posedge clk_i) begin
+      mul_a_q         <= mul_a;
+      mul_b_q         <= mul_b;
+      product_shift_q <= mul_diff_q ? diff_shift : '0;
+      product_q       <= product >> product_shift_q;
+    end
+
+    // STAGE MeanSrc: x - mean against the stored, forwarded or base mean
+    logic [MeanW-1:0] mean_src, scaled_src;
+
+    assign scaled_src = {sample_q[slot_of(MeanSrc, 0)][f], FracW'(0)};
+
+    always_comb begin
+      unique case (ctrl_q[MeanSrc].fwd)
+        KT_FWD_W'(1): mean_src = base_q;
+        KT_FWD_W'(2): mean_src = mean_new_q[slot_of(MeanSrc+2*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(3): mean_src = mean_new_q[slot_of(MeanSrc+3*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(4): mean_src = mean_new_q[slot_of(MeanSrc+4*KT_SLOT, MeanAdd)];
+        KT_FWD_W'(5): mean_src = mean_new_q[slot_of(MeanSrc+5*KT_SLOT, MeanAdd)];
+        default:      mean_src = stats_mean_q[f];
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      gap_q     <= {1'b0, scaled_src} - {1'b0, mean_src};
+      gap_neg_q <= {1'b0, mean_src} - {1'b0, scaled_src};
+      if (at_phase[MeanSrc%KT_SLOT]) begin
+        mean_pre_q <= mean_src;
+      end
+    end
+
+    // STAGE MeanUse: delta = x - mean, with the predecessor's step for fwd = 1
+    logic [StepW-1:0] use_up, use_down;  // twice delta and minus delta, plus a half
+    logic use_unused;
+
+    assign use_up = {gap_q, 1'b1} + ~handoff_q;
+    assign use_down = {gap_neg_q, 1'b1} + handoff_q;
+    assign use_unused = ^{use_up[0], use_down[StepW-1], use_down[0]};
+
+    assign delta_use = normal_of(scan_of(use_up[StepW-1:1], use_down[MagW:1]));
+
+    always_ff @(posedge clk_i) begin
+      if (at_phase[MeanUse%KT_SLOT]) begin
+        delta_q[0] <= delta_use;
+        for (int j = 1; j <= slot_of(VarMul, MeanUse); j++) begin
+          delta_q[j] <= delta_q[j-1];
+        end
+      end
+    end
+
+    // STAGE RecipOut: reciprocal captured for the three products.
+    // STAGE MeanMul: delta * r on the multiplier, step shift alongside.
+    // STAGE MeanRead: prior mean, and the base that the step is added to.
+    logic [MeanW-1:0] mean_prior, base;
+    logic [SampleW-1:0] sample_read;
+    logic [RShiftW-1:0] r_shift_mul;
+    logic [  LeadW-1:0] lead_mul;
+
+    assign r_shift_mul = r_shift_q[slot_of(MeanMul, RecipOut)];
+    assign lead_mul = delta_q[slot_of(MeanMul, MeanUse)].lead;
+
+    localparam int unsigned MeanNext = slot_of(MeanRead + KT_SLOT, MeanAdd);  // fwd = 1
+
+    assign mean_prior  = (ctrl_q[MeanRead].fwd == KT_FWD_W'(1)) ? mean_new_q[MeanNext] : mean_pre_q;
+    assign sample_read = sample_q[slot_of(MeanRead, 0)][f];
+
+    always_comb begin
+      base = mean_prior;
+      if (ctrl_q[MeanRead].kind == ALU_PASS) begin
+        base = mean_prior;
+      end else if (ctrl_q[MeanRead].kind == ALU_INIT) begin
+        base = (f == 0) ? {sample_read, FracW'(0)} : '0;
+      end else if (ctrl_q[MeanRead].first[f]) begin
+        base = {sample_read, FracW'(0)};
       end
     end
 
     always_ff @(posedge clk_i) begin
-      product_q <= mul_a * mul_b;
-    end
-
-    // STAGE 1: MEAN SOURCE FOR fwd OTHER THAN 1
-    always_ff @(posedge clk_i) begin
-      unique case (ctrl_q[1].fwd)
-        KT_FWD_W'(2): mean_pre_q <= mean_new_q[slot_of(1+2*KT_SLOT, MeanAdd)];
-        KT_FWD_W'(3): mean_pre_q <= mean_new_q[slot_of(1+3*KT_SLOT, MeanAdd)];
-        KT_FWD_W'(4): mean_pre_q <= mean_new_q[slot_of(1+4*KT_SLOT, MeanAdd)];
-        KT_FWD_W'(5): mean_pre_q <= mean_new_q[slot_of(1+5*KT_SLOT, MeanAdd)];
-        default:      mean_pre_q <= stats_mean_q[f];
-      endcase
-    end
-
-    // STAGE MeanUse: delta = x - mean
-    logic [MeanW-1:0] mean_in;
-
-    localparam int unsigned MeanNext = slot_of(MeanUse + KT_SLOT, MeanAdd);  // fwd = 1
-
-    assign mean_in = (ctrl_q[MeanUse].fwd == KT_FWD_W'(1)) ? mean_new_q[MeanNext] : mean_pre_q;
-
-    always_ff @(posedge clk_i) begin
-      if (at_phase[MeanUse%KT_SLOT]) begin
-        delta_q[0] <= delta_of(sample_q[slot_of(MeanUse, 0)][f], mean_in);
-        mean_prior_q[0] <= mean_in;
-        for (int j = 1; j <= slot_of(VarMul, MeanUse); j++) begin
-          delta_q[j] <= delta_q[j-1];
+      mean_shift_q <= OffW'(r_shift_mul) + OffW'(29) - OffW'(lead_mul);
+      if (at_phase[RecipOut%KT_SLOT]) begin
+        r_man_q[0]   <= recip_man[f];
+        r_shift_q[0] <= recip_shift[f];
+        for (int j = 1; j <= slot_of(DiffMul - 1, RecipOut); j++) begin
+          r_man_q[j] <= r_man_q[j-1];
         end
-        for (int j = 1; j <= slot_of(Last, MeanUse); j++) begin
+        for (int j = 1; j <= slot_of(VarUse, RecipOut); j++) begin
+          r_shift_q[j] <= r_shift_q[j-1];
+        end
+      end
+      if (at_phase[MeanRead%KT_SLOT]) begin
+        base_q <= base;
+        mean_prior_q[0] <= mean_prior;
+        for (int j = 1; j <= slot_of(Last, MeanRead); j++) begin
           mean_prior_q[j] <= mean_prior_q[j-1];
         end
       end
     end
 
-    // STAGE MeanMul: delta * r on the multiplier, increment shift alongside
-    always_ff @(posedge clk_i) begin
-      mean_shift_q <= OffW'(recip_shift[f]) + OffW'(29) - OffW'(delta_q[0].lead);
-      if (at_phase[MeanMul%KT_SLOT]) begin
-        r_man_q[0]   <= recip_man[f];
-        r_shift_q[0] <= recip_shift[f];
-        for (int j = 1; j <= slot_of(DiffMul, MeanMul); j++) begin
-          r_man_q[j] <= r_man_q[j-1];
-        end
-        for (int j = 1; j <= slot_of(VarUse, MeanMul); j++) begin
-          r_shift_q[j] <= r_shift_q[j-1];
-        end
-      end
-    end
+    // STAGE MeanStep: step = +-round(|delta| * r) on the doubled grid. Only an
+    // update past the first sample moves the mean.
+    logic [MeanW:0] half_step;  // |delta| * r in units of 2^-18
+    logic [StepW-1:0] step;
+    logic stepping;
 
-    // STAGE MeanAdd: mean' = mean +- round(|delta| * r)
-    logic [  MeanW:0] half_step;  // |delta| * r in units of 2^-18
-    logic [MeanW+1:0] mean_sum;
-    logic [MeanW-1:0] mean_next, mean_prior;
-    logic [SampleW-1:0] sample_add;
-    logic delta_neg;
-    logic mean_sum_unused;  // carry out and the dropped half
-
-    assign mean_prior = mean_prior_q[slot_of(MeanAdd, MeanUse)];
-    assign sample_add = sample_q[slot_of(MeanAdd, 0)][f];
     assign half_step = (mean_shift_q < 0) ? (MeanW + 1)'({product_q, 1'b0})
         : (MeanW + 1)'(product_q >> mean_shift_q);
-    assign delta_neg = delta_q[slot_of(MeanAdd, MeanUse)].neg;
-    assign mean_sum = {1'b0, mean_prior, 1'b0} + 1'b1
-        + (delta_neg ? {1'b1, ~half_step} : {1'b0, half_step});
-    assign mean_sum_unused = ^{mean_sum[MeanW+1], mean_sum[0]};
+    assign stepping = ctrl_q[MeanStep].kind == ALU_UPDATE && !ctrl_q[MeanStep].first[f];
 
     always_comb begin
-      mean_next = mean_sum[MeanW:1];
-      if (ctrl_q[MeanAdd].kind == ALU_PASS) begin
-        mean_next = mean_prior;
-      end else if (ctrl_q[MeanAdd].kind == ALU_INIT) begin
-        mean_next = (f == 0) ? {sample_add, FracW'(0)} : '0;
-      end else if (ctrl_q[MeanAdd].first[f]) begin
-        mean_next = {sample_add, FracW'(0)};
+      step = '0;
+      if (stepping) begin
+        step = delta_q[slot_of(MeanStep, MeanUse)].neg ? {1'b1, ~half_step} : {1'b0, half_step};
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      step_q    <= step;
+      handoff_q <= (ctrl_q[MeanStep-KT_SLOT].fwd == KT_FWD_W'(1)) ? step : '0;
+    end
+
+    // STAGE MeanAdd: mean' = floor((2 * base + 1 + step) / 2), which rounds
+    // the increment half away from zero
+    logic [StepW-1:0] mean_sum;
+    logic mean_sum_unused;  // carry out and the dropped half
+
+    assign mean_sum = {1'b0, base_q, 1'b1} + step_q;
+    assign mean_sum_unused = ^{mean_sum[StepW-1], mean_sum[0]};
 
     always_ff @(posedge clk_i) begin
       if (at_phase[MeanAdd%KT_SLOT]) begin
-        mean_new_q[0] <= mean_next;
+        mean_new_q[0] <= mean_sum[MeanW:1];
         for (int j = 1; j < $size(mean_new_q); j++) begin
           mean_new_q[j] <= mean_new_q[j-1];
         end
       end
     end
 
-    // STAGE Delta2: delta2 = x - mean', then the exponent of p
+    // STAGE Delta2: delta2 = x - mean', both signs. In the next stage its
+    // sign, lead and mantissa for VarMul, and the exponent of p.
+    logic [MeanW-1:0] scaled_delta2, mean_delta2;
     logic [LeadW-1:0] lead_mid;
     logic zero_mid;
+    logic signed [OffW-1:0] k_d;
+    delta_raw_t delta2;
 
+    assign scaled_delta2 = {sample_q[slot_of(Delta2, 0)][f], FracW'(0)};
+    assign mean_delta2 = mean_new_q[slot_of(Delta2, MeanAdd)];
     assign lead_mid = delta_q[slot_of(Delta2+1, MeanUse)].lead;
     assign zero_mid = delta_q[slot_of(Delta2+1, MeanUse)].zero;
+    assign delta2 = scan_of(gap2_q, gap2_neg_q);
+    assign delta2_man = man_of(delta2.magnitude, delta2.lead);
+    assign k_d = OffW'(lead_mid) + OffW'(delta2.lead) - OffW'(1);
 
     always_ff @(posedge clk_i) begin
       if (at_phase[Delta2%KT_SLOT]) begin
-        delta2_q <= delta_of(sample_q[slot_of(Delta2, 0)][f], mean_new_q[slot_of(Delta2, MeanAdd)]);
+        gap2_q     <= {1'b0, scaled_delta2} - {1'b0, mean_delta2};
+        gap2_neg_q <= mean_delta2 - scaled_delta2;
       end
       if (at_phase[(Delta2+1)%KT_SLOT]) begin
-        k_q      <= OffW'(lead_mid) + OffW'(delta2_q.lead) - OffW'(1);
-        p_zero_q <= zero_mid || delta2_q.zero;
+        k_q      <= k_d;
+        p_zero_q <= zero_mid || delta2.zero;
       end
     end
 
@@ -404,20 +540,22 @@ module kt_feature_alu
     logic [OffW:0] grid_test;  // its sign tells which grid
     logic [BiasW-1:0] exp0;
     logic signed [OffW-1:0] var_shift;
-    logic [RShiftW-1:0] diff_shift, r_shift;
+    logic [RShiftW-1:0] r_shift;
 
     localparam int unsigned VarNext = slot_of(VarUse + KT_SLOT, VarAdd);  // fwd = 1
 
-    assign var_in = (ctrl_q[VarUse].fwd == KT_FWD_W'(1)) ? var_new_q[VarNext] : var_pre_q;
-    assign u = (ctrl_q[VarUse].fwd == KT_FWD_W'(1)) ? u_new_q : u_pre_q;
+    assign var_in = var_next_q ? var_new_q[VarNext] : var_pre_q;
+    assign u = var_next_q ? u_new_q : u_pre_q;
     assign p_short = !product_q[ProdW-1];  // p has its lead one place below the bound
-    assign r_shift = r_shift_q[slot_of(VarUse, MeanMul)];
+    assign r_shift = r_shift_q[slot_of(VarUse, RecipOut)];
     assign align_var = p_zero_q || !u[OffW-1];  // difference grid from var
 
     assign p_al = p_zero_q ? '0 : (product_q[ProdW-1-:ManW] >> (align_var ? u : '0));
-    assign v_al = var_in.man[VManW-1-:ManW] >> (align_var ? '0 : -u);
+    // Shifted by -u as one place and then ~u, to keep a negation off the path
+    assign v_al = align_var ? var_in.man[VManW-1-:ManW] : (var_in.man[VManW-1-:ManW] >> 1) >> ~u;
     assign diff_pos = {1'b0, p_al} - {1'b0, v_al};
     assign diff_neg = v_al - p_al;
+    assign diff_abs = diff_pos[ManW] ? diff_neg : diff_pos[ManW-1:0];
 
     // T = A + 1 unless r * p sets a higher grid
     assign grid_test = {u[OffW-1], u} + (OffW + 1)'(r_shift) + (OffW + 1)'(p_short) - (OffW + 1)'(1);
@@ -436,22 +574,21 @@ module kt_feature_alu
     end
 
     always_ff @(posedge clk_i) begin
-      diff_q      <= diff_pos[ManW] ? diff_neg : diff_pos[ManW-1:0];
       var_shift_q <= var_shift;
       if (at_phase[VarUse%KT_SLOT]) begin
-        diff_neg_q   <= diff_pos[ManW];
-        exp0_q       <= exp0;
-        diff_shift_q <= diff_shift;
-        var_prior_q  <= var_in;
+        diff_neg_q  <= diff_pos[ManW];
+        exp0_q      <= exp0;
+        var_prior_q <= var_in;
       end
     end
 
-    // STAGE DiffMul: (p - var) * r on the multiplier, var onto the result grid
-    // with the rounding half, exponent and offset candidates for the next op
+    // STAGE DiffMul: (p - var) * r on the multiplier and onto the result grid,
+    // var onto that grid with the rounding half, exponent and offset
+    // candidates for the next op
     logic [GridW-1:0] var_grid;
     logic signed [OffW-1:0] k_next;
 
-    assign k_next = k_q;  // the op now at DiffMul - KT_SLOT
+    assign k_next = k_d;  // the op now at DiffMul - KT_SLOT, whose k forms this cycle
     assign var_grid = (var_shift_q < 0) ? GridW'(var_prior_q.man >> -var_shift_q)
         : GridW'({var_prior_q.man, 7'b0} >> (OffW'(7) - var_shift_q));
 
@@ -460,8 +597,11 @@ module kt_feature_alu
       for (int s = 0; s < 4; s++) begin
         logic [BiasW-1:0] exp_s;
         exp_s = exp0_q - BiasW'(s);
-        u_cand_q[s] <= $signed(OffW'(exp_s)) - k_next;
+        u_cand_q[s]   <= $signed(OffW'(exp_s)) - k_next;
+        exp_cand_q[s] <= exp_s;
+        floor_q[s]    <= BiasW'(s) >= exp0_q;
       end
+      floor_shift_q <= 2'(exp0_q - BiasW'(1));
       u_zero_q <= OffW'(1) - k_next;
       u_pass_q <= $signed(OffW'(exp_floor(var_prior_q.exp))) - k_next;
     end
@@ -476,7 +616,7 @@ module kt_feature_alu
     logic signed [OffW-1:0] u_next;
     logic [Guard-1:0] var_sum_unused;  // below the result grid
 
-    assign diff_grid = GridW'(product_q >> diff_shift_q);
+    assign diff_grid = GridW'(product_q);
     assign var_sum = diff_neg_q ? {2'b0, var_grid_q} - {2'b0, diff_grid}
         : {2'b0, var_grid_q} + {2'b0, diff_grid};
     assign grid_man = var_sum[GridW-1:Guard];
@@ -488,12 +628,9 @@ module kt_feature_alu
       else if (grid_man[VManW-2]) lead_shift = 2'd1;
       else if (grid_man[VManW-3]) lead_shift = 2'd2;
       else lead_shift = 2'd3;
-      norm_shift = lead_shift;
-      if (BiasW'(lead_shift) >= exp0_q) begin
-        norm_shift = 2'(exp0_q - BiasW'(1));
-      end
-      norm_man = grid_man << norm_shift;
-      exp_out  = exp0_q - BiasW'(norm_shift);
+      norm_shift = floor_q[lead_shift] ? floor_shift_q : lead_shift;
+      norm_man   = grid_man << norm_shift;
+      exp_out    = exp_cand_q[norm_shift];
 
       var_next = '{exp: ExpW'(exp_out), man: norm_man};
       u_next   = u_cand_q[norm_shift];
@@ -524,7 +661,7 @@ module kt_feature_alu
     // delta2 is zero or has the sign of delta, so p is never negative
     `KT_ASSERT(delta2_sign,
                ctrl_q[VarMul].valid && ctrl_q[VarMul].kind == ALU_UPDATE |->
-               delta2_q.zero || delta_var.zero || delta2_q.neg == delta_var.neg)
+               delta2.zero || delta_var.zero || delta2.neg == delta_var.neg)
 
     assign var_sum_neg[f] = var_sum[SumW-1];
     assign var_sum_high[f] = var_sum[GridW];
@@ -588,7 +725,7 @@ module kt_feature_alu
     logic update;
     assign update = ctrl_q[VarAdd].valid && ctrl_q[VarAdd].kind == ALU_UPDATE
         && !ctrl_q[VarAdd].first[f];
-    `KT_ASSERT(r_below_one, ctrl_q[MeanMul].valid |-> recip_shift[f] >= RShiftW'(1))
+    `KT_ASSERT(r_below_one, ctrl_q[RecipOut].valid |-> recip_shift[f] >= RShiftW'(1))
     `KT_ASSERT(var_not_negative, update |-> !var_sum_neg[f])
     `KT_ASSERT(var_in_grid, update |-> !var_sum_high[f])
     `KT_ASSERT(var_norm_in_reach, update |-> !var_norm_short[f])

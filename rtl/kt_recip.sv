@@ -14,7 +14,7 @@ module kt_recip
     input  logic [KT_WEXP_W-1:0] wexp_i,       // k, already clamped to 8..12
     input  logic                 len_exact_i,  // use 1/(P+1), else 2^-k
     input  logic                 iat_exact_i,  // use 1/P, else 2^-k
-    // r = man * 2^-(15 + shift), three cycles after valid_i
+    // r = man * 2^-(15 + shift), two cycles after valid_i and not registered
     output logic [     ManW-1:0] len_man_o,
     output logic [   ShiftW-1:0] len_shift_o,
     output logic [     ManW-1:0] iat_man_o,
@@ -24,8 +24,9 @@ module kt_recip
   localparam int unsigned DivW = KT_CNT_W + 1;  // m up to 65536
   localparam int unsigned LeadW = 5;
   localparam int unsigned SeedW = 13;
-  localparam int unsigned ProdW = 30;  // m * r0 in units of 2^-27, with sign room
   localparam int unsigned NewtW = 42;  // r0 * (2 - m * r0) in units of 2^-39, with sign room
+  localparam int unsigned PartShiftW = 5;
+  localparam int unsigned Parts = 6;  // terms of n * z^2
   localparam int unsigned Lanes = 2;  // 0: 1/(P+1), 1: 1/P
 
   // ---------------------------------------------------------------------------
@@ -40,10 +41,14 @@ module kt_recip
   } term_t;
 
   typedef struct packed {
+    logic  top11;
+    term_t mid;
+    term_t low;
+  } shape_t;
+
+  typedef struct packed {
     logic [SeedW-1:0] z;
-    logic             top11;
-    term_t            mid;
-    term_t            low;
+    shape_t           shape;
   } seed_t;
 
   localparam logic On = 1'b1;
@@ -136,142 +141,196 @@ module kt_recip
     return position;
   endfunction
 
-  function automatic logic signed [ProdW-1:0] term_of(input term_t term,
-                                                      input logic [ManW-1:0] value);
-    logic signed [ProdW-1:0] shifted;
-    shifted = $signed(ProdW'(value) << term.shift);
-    if (!term.on) begin
-      return '0;
+  function automatic logic signed [SeedW+1:0] term_value(input term_t term);
+    logic signed [SeedW+1:0] power, value;
+    power = (SeedW + 2)'(1) <<< term.shift;
+    value = '0;
+    if (term.on) begin
+      value = term.sub ? -power : power;
     end
-    return term.sub ? -shifted : shifted;
-  endfunction
-
-  function automatic logic signed [NewtW-1:0] newton_term(input term_t term,
-                                                          input logic [ProdW-1:0] value);
-    logic signed [NewtW-1:0] shifted;
-    shifted = $signed(NewtW'(value) << term.shift);
-    if (!term.on) begin
-      return '0;
-    end
-    return term.sub ? shifted : -shifted;
+    return value;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // CYCLE 0: NORMALIZE m TO [2^15, 2^16)
+  // NEWTON TABLE
+  // ---------------------------------------------------------------------------
+  // r0 * (2 - m * r0) is w = z * 2^28 - n * z^2. With z = a + b + c, n * z^2
+  // is n times the six terms a^2, b^2, c^2, 2ab, 2ac and 2bc, each a signed
+  // power of two. So w is a constant of the entry plus six shifted copies of
+  // n, and only its final add has a carry chain. A part that is subtracted
+  // enters inverted, and the constant adds one for it.
+  typedef struct packed {
+    logic                  on;
+    logic                  invert;
+    logic [PartShiftW-1:0] shift;
+  } part_t;
+
+  typedef struct packed {
+    logic [NewtW-1:0]  base;
+    part_t [Parts-1:0] part;
+  } newton_t;
+
+  // A function of the 6-bit index only, so synthesis builds it as a table
+  function automatic newton_t newton_entry(input logic [5:0] index);
+    newton_t entry;
+    seed_t seed;
+    term_t [2:0] term;
+    int k;
+    seed = seed_entry(index);
+    term[0] = '{on: 1'b1, sub: 1'b0, shift: seed.shape.top11 ? 4'd11 : 4'd12};
+    term[1] = seed.shape.mid;
+    term[2] = seed.shape.low;
+    entry.base = NewtW'(seed.z) << 28;
+    k = 0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = i; j < 3; j++) begin
+        part_t part;
+        part.on = term[i].on && term[j].on;
+        part.invert = term[i].sub == term[j].sub;
+        part.shift = PartShiftW'(term[i].shift) + PartShiftW'(term[j].shift)
+            + ((i == j) ? PartShiftW'(0) : PartShiftW'(1));
+        if (part.on && part.invert) begin
+          entry.base = entry.base + NewtW'(1);
+        end
+        entry.part[k] = part;
+        k++;
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic logic [NewtW-1:0] part_of(input part_t part, input logic [ManW-1:0] value);
+    logic [NewtW-1:0] shifted, result;
+    shifted = NewtW'(value) << part.shift;
+    result  = '0;
+    if (part.on) begin
+      result = part.invert ? ~shifted : shifted;
+    end
+    return result;
+  endfunction
+
+  // Three operands to a sum word and a carry word of the same total
+  function automatic logic [1:0][NewtW-1:0] compress(
+      input logic [NewtW-1:0] a, input logic [NewtW-1:0] b, input logic [NewtW-1:0] c);
+    return {(a & b | a & c | b & c) << 1, a ^ b ^ c};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE 0: NORMALIZE m TO [2^15, 2^16) AND READ THE NEWTON TABLE
   // ---------------------------------------------------------------------------
   logic [DivW-1:0] divisor[Lanes];
   logic [ManW-1:0] norm_d[Lanes], norm_q[Lanes];
   logic [LeadW-1:0] lead_d[Lanes], lead_q[Lanes];
+  newton_t entry_d[Lanes], entry_q[Lanes];
   logic [Lanes-1:0] exact_q[1:2];
   logic [KT_WEXP_W-1:0] wexp_q[1:2];
-  logic valid_q[1:3];
+  logic valid_q[1:2];
 
   assign divisor[0] = DivW'(count_i) + 1'b1;
   assign divisor[1] = DivW'(count_i);
 
   for (genvar l = 0; l < Lanes; l++) begin : g_norm
-    assign lead_d[l] = lead_of(divisor[l]);
-    assign norm_d[l] = ManW'({divisor[l], (ManW - 1)'(0)} >> lead_d[l]);
+    assign lead_d[l]  = lead_of(divisor[l]);
+    assign norm_d[l]  = ManW'({divisor[l], (ManW - 1)'(0)} >> lead_d[l]);
+    assign entry_d[l] = newton_entry(norm_d[l][ManW-2-:6]);
   end
 
   always_ff @(posedge clk_i) begin
-    norm_q    <= norm_d;
-    lead_q    <= lead_d;
+    norm_q     <= norm_d;
+    lead_q     <= lead_d;
+    entry_q    <= entry_d;
     exact_q[1] <= {iat_exact_i, len_exact_i};
     exact_q[2] <= exact_q[1];
-    wexp_q[1] <= wexp_i;
-    wexp_q[2] <= wexp_q[1];
+    wexp_q[1]  <= wexp_i;
+    wexp_q[2]  <= wexp_q[1];
   end
 
   // ---------------------------------------------------------------------------
-  // CYCLE 1: m * r0
+  // CYCLE 1: w AS SUM AND CARRY WORDS
   // ---------------------------------------------------------------------------
-  seed_t seed_q1[Lanes], seed_q2[Lanes];
-  logic signed [ProdW-1:0] product_d[Lanes], product_q[Lanes];
+  logic [NewtW-1:0] sum_q[Lanes], carry_q[Lanes];
   logic [LeadW-1:0] lead_q2[Lanes];
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_product
-    logic signed [ProdW-1:0] top, mid, low;
+  for (genvar l = 0; l < Lanes; l++) begin : g_parts
+    logic [NewtW-1:0] part[Parts];
+    logic [1:0][NewtW-1:0] level1[2], level2, level3, level4;
 
-    assign seed_q1[l] = seed_entry(norm_q[l][ManW-2-:6]);
-    assign top = $signed(ProdW'(norm_q[l]) << (seed_q1[l].top11 ? 11 : 12));
-    assign mid = term_of(seed_q1[l].mid, norm_q[l]);
-    assign low = term_of(seed_q1[l].low, norm_q[l]);
-    assign product_d[l] = top + mid + low;
-  end
+    for (genvar k = 0; k < Parts; k++) begin : g_part
+      assign part[k] = part_of(entry_q[l].part[k], norm_q[l]);
+    end
 
-  always_ff @(posedge clk_i) begin
-    product_q <= product_d;
-    seed_q2   <= seed_q1;
-    lead_q2   <= lead_q;
-  end
+    assign level1[0] = compress(part[0], part[1], part[2]);
+    assign level1[1] = compress(part[3], part[4], part[5]);
+    assign level2 = compress(level1[0][0], level1[0][1], level1[1][0]);
+    assign level3 = compress(level1[1][1], entry_q[l].base, level2[0]);
+    assign level4 = compress(level3[0], level3[1], level2[1]);
 
-  // ---------------------------------------------------------------------------
-  // CYCLE 2: r0 * (2 - m * r0) AND RESULT SELECTION
-  // ---------------------------------------------------------------------------
-  // r0 * (2 - e) is z * 2^28 minus e times each term of z.
-  logic [ManW-1:0] man_d[Lanes], man_q[Lanes];
-  logic [ShiftW-1:0] shift_d[Lanes], shift_q[Lanes];
-  logic signed [NewtW-1:0] newton[Lanes];
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_newton
-    logic [ProdW-1:0] e;
-    logic signed [NewtW-1:0] constant, top, mid, low;
-    logic high;
-
-    assign e = product_q[l];
-    assign constant = $signed(NewtW'(seed_q2[l].z) << 28);
-    assign top = -$signed(NewtW'(e) << (seed_q2[l].top11 ? 11 : 12));
-    assign mid = newton_term(seed_q2[l].mid, e);
-    assign low = newton_term(seed_q2[l].low, e);
-    assign newton[l] = constant + top + mid + low;
-
-    // The result lies in (2^37, 2^39), so its lead is bit 38 or 37
-    assign high = newton[l][38];
-    always_comb begin
-      if (exact_q[2][l]) begin
-        man_d[l]   = high ? newton[l][38-:ManW] : newton[l][37-:ManW];
-        shift_d[l] = ShiftW'(lead_q2[l]) + (high ? ShiftW'(1) : ShiftW'(2));
-      end else begin
-        man_d[l]   = ManW'(1) << (ManW - 1);
-        shift_d[l] = ShiftW'(wexp_q[2]);
-      end
+    always_ff @(posedge clk_i) begin
+      sum_q[l]   <= level4[0];
+      carry_q[l] <= level4[1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    man_q   <= man_d;
-    shift_q <= shift_d;
+    lead_q2 <= lead_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CYCLE 2: w AND RESULT SELECTION
+  // ---------------------------------------------------------------------------
+  // The table keeps w at or above 2^38 for every n, so lw is always -1 and R
+  // is bits 38:23 of w.
+  logic [ManW-1:0] man[Lanes];
+  logic [ShiftW-1:0] shift[Lanes];
+  logic [NewtW-1:0] newton[Lanes];
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_newton
+    assign newton[l] = sum_q[l] + carry_q[l];
+
+    always_comb begin
+      if (exact_q[2][l]) begin
+        man[l]   = newton[l][38-:ManW];
+        shift[l] = ShiftW'(lead_q2[l]) + ShiftW'(1);
+      end else begin
+        man[l]   = ManW'(1) << (ManW - 1);
+        shift[l] = ShiftW'(wexp_q[2]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q[1] <= 1'b0;
       valid_q[2] <= 1'b0;
-      valid_q[3] <= 1'b0;
     end else begin
       valid_q[1] <= valid_i;
       valid_q[2] <= valid_q[1];
-      valid_q[3] <= valid_q[2];
     end
   end
 
-  assign len_man_o   = man_q[0];
-  assign len_shift_o = shift_q[0];
-  assign iat_man_o   = man_q[1];
-  assign iat_shift_o = shift_q[1];
+  assign len_man_o   = man[0];
+  assign len_shift_o = shift[0];
+  assign iat_man_o   = man[1];
+  assign iat_shift_o = shift[1];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   for (genvar l = 0; l < Lanes; l++) begin : g_check
-    // 2 - m * r0 stays positive, and r0 * (2 - m * r0) lies in (1/4, 1)
+    seed_t seed;
+    logic signed [SeedW+1:0] seed_top, seed_sum;
+
+    assign seed = seed_entry(norm_q[l][ManW-2-:6]);
+    assign seed_top = (SeedW + 2)'(1) <<< (seed.shape.top11 ? 11 : 12);
+    assign seed_sum = seed_top + term_value(seed.shape.mid) + term_value(seed.shape.low);
+
+    // The terms of each table entry add up to its z
+    `KT_ASSERT(seed_terms, valid_q[1] |-> seed_sum == $signed({2'b0, seed.z}))
+    // 2 - m * r0 stays positive, and r0 * (2 - m * r0) lies in [2^38, 2^39)
     `KT_ASSERT(newton_range,
-               valid_q[2] && exact_q[2][l] |->
-               product_q[l] > 0 && product_q[l] < (1 <<< 28)
-               && newton[l] > 0 && newton[l][NewtW-1:39] == '0 && (newton[l][38] || newton[l][37]))
+               valid_q[2] && exact_q[2][l] |-> newton[l][NewtW-1:39] == '0 && newton[l][38])
     // r = man * 2^-(15 + shift) with a normalized mantissa and shift >= 1 never exceeds one
-    `KT_ASSERT(r_below_one, valid_q[3] |-> man_q[l][ManW-1] && shift_q[l] >= ShiftW'(1))
+    `KT_ASSERT(r_below_one, valid_q[2] |-> man[l][ManW-1] && shift[l] >= ShiftW'(1))
   end
 
 endmodule

@@ -14,6 +14,7 @@ test-alu: accuracy
 	  --seed $(SEED) +seed=$(SEED)
 
 $(BUILD)/alu-vl/Vtb_alu: $(ALU_RTL) $(ALU_TB) $(ALU_MODEL)
+	mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
 	  -CFLAGS "-std=c++17 -I$(ALU_DIR)" $(ALU_RTL) $(ALU_TB) --top-module tb_alu \
 	  -Mdir $(BUILD)/alu-vl -j 4
