@@ -216,6 +216,10 @@ Entry freed at writeback. This is the first review finding.
   (hit, count 2, no new-flow flag), and the same with a flush or an aging op
   (timeout 0) in place of the second packet.
 
+The pipeline testbench covers this case with the scenarios ``gap5_packet``,
+``gap5_flush`` and ``gap5_age``, and each of them fails unless the second op
+issues exactly 15 cycles after the first.
+
 Export formed from the RAM read. This is the second review finding.
 
 * Stimulus: a packet of a new flow A in slot 0 and a flush starting in
@@ -228,6 +232,11 @@ Export formed from the RAM read. This is the second review finding.
 * Test: a flush, an aging op and a miss that picks the victim, each one slot
   behind the packet that inserted or updated the victim, with the export
   checked against the model.
+
+The pipeline testbench covers this case with the scenarios
+``gap1_flush_insert``, ``gap1_flush_update``, ``gap1_age_insert``,
+``gap1_age_update``, ``gap1_evict_insert`` and ``gap1_evict_update``, each
+with the second op exactly 3 cycles behind the first.
 
 Forced slot count restarted by an empty slot. This is the rule "forced after
 63 consecutive packet slots" read literally, so that any slot without a packet

@@ -33,6 +33,7 @@ constexpr unsigned kExpDepth = 8;
 constexpr unsigned kForceScan = 63;
 constexpr unsigned kMetaDepth = 8;
 constexpr unsigned kPairs = PIPE_SETS * PIPE_WAYS;
+constexpr unsigned kKindPacket = 1;
 constexpr unsigned kKindAge = 2;
 constexpr unsigned kKindFlush = 3;
 constexpr unsigned kMaxErrors = 10;
@@ -44,6 +45,16 @@ struct Flow {
 
 struct Pending {
   uint64_t cycle;
+  OpResult result;
+};
+
+// One issued op with what the model expects of it
+struct Issue {
+  uint64_t cycle;
+  unsigned kind;
+  uint32_t set;
+  uint32_t way;  // visited way of a scanner op
+  uint32_t tag;  // packet only
   OpResult result;
 };
 
@@ -62,6 +73,7 @@ struct Scenario {
   uint32_t age_timeout = 0xFFFFFFFF;
   std::function<Flow(uint64_t)> flow;  // flow of packet n
   std::function<void(uint64_t)> hook;  // per-cycle directed actions
+  std::function<bool()> running;  // directed sequence not finished yet
   std::vector<std::pair<const char*, const uint64_t Cover::*>> needs;
   bool needs_forced = false;
   bool needs_credit_block = false;
@@ -77,6 +89,7 @@ class Bench {
   ~Bench() { dut_->final(); }
 
   bool run(Scenario& scenario);
+  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
 
   // Directed helpers for hooks
   void push(const Flow& flow) { offer(flow); }
@@ -90,11 +103,15 @@ class Bench {
   bool fifo_empty() const { return fifo_.empty(); }
   bool pipe_quiet() const { return retire_.empty() && fifo_.empty(); }
   bool flush_busy() const { return flush_busy_exp_; }
+  bool ready() const { return init_seen_; }
+  bool slot_next() const { return init_seen_ && last_phase_ == 2; }  // next cycle can issue
+  void advance_time(uint32_t step) { now_ += step; }
+  void kick_aging() { age_kick_ = true; }
+  const std::vector<Issue>& issues() const { return issues_; }
   uint64_t issued() const { return issued_packets_; }
   uint32_t random(uint32_t bound) { return static_cast<uint32_t>(rng_() % bound); }
 
  private:
-  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   void reset_all(unsigned cycles);
   void step();
   void drive();
@@ -121,6 +138,7 @@ class Bench {
   bool flush_request_ = false;
   bool flush_pulse_ = false;
   bool reset_request_ = false;
+  bool age_kick_ = false;
   bool in_reset_ = false;
   unsigned stall_ = 0;
   bool vrd_credit_ = false;
@@ -157,6 +175,7 @@ class Bench {
   uint64_t credit_blocks_ = 0;
   uint64_t flushes_done_ = 0;
   uint64_t longest_flush_ = 0;
+  std::vector<Issue> issues_;
 };
 
 void Bench::error(const char* fmt, ...) {
@@ -205,7 +224,10 @@ void Bench::drive() {
   d.rst_ni = in_reset_ ? 0 : 1;
   d.now_i = now_;
   d.age_timeout_i = scenario_->age_timeout;
-  d.age_interval_i = scenario_->age_interval;
+  // A kick is one cycle at interval 1, which expires a count that is already
+  // one or more, so the request is pending from the next cycle
+  d.age_interval_i = age_kick_ ? 1 : scenario_->age_interval;
+  age_kick_ = false;
 
   flush_pulse_ = false;
   if (flush_request_ && !in_reset_) {
@@ -374,6 +396,9 @@ void Bench::observe() {
       OpResult result = model_.packet(pkt, slot);
       if (!result.has_export) exp_return_.push_back(cycle_ + kLookupCycle);
       retire_.push_back({cycle_ + kWritebackCycle, result});
+      if (scenario_->running) {
+        issues_.push_back({cycle_, kKindPacket, pkt.set, 0, pkt.tag, result});
+      }
       issued_packets_++;
     }
   }
@@ -394,6 +419,7 @@ void Bench::observe() {
     OpResult result = model_.scan(flush, set, way, now_, scenario_->age_timeout, slot);
     if (!result.has_export) exp_return_.push_back(cycle_ + kLookupCycle);
     retire_.push_back({cycle_ + kWritebackCycle, result});
+    if (scenario_->running) issues_.push_back({cycle_, kind, set, way, 0, result});
     if (flush) {
       if (++flush_pair_ == kPairs) {
         flush_active_exp_ = false;
@@ -547,12 +573,17 @@ bool Bench::run(Scenario& scenario) {
   forced_ = credit_blocks_ = flushes_done_ = longest_flush_ = 0;
   issued_packets_ = offered_ = aging_ops_ = aging_cycles_ = 0;
   time_frozen_ = false;
+  age_kick_ = false;
+  issues_.clear();
   reset_all(3 + random(5));
 
   // Traffic
   const uint64_t limit = scenario.packets * 40 + 4000000;
   uint64_t start = cycle_;
-  while (issued_packets_ < scenario.packets && errors_ == 0 && cycle_ - start < limit) {
+  auto busy = [&scenario, this]() {
+    return issued_packets_ < scenario.packets || (scenario.running && scenario.running());
+  };
+  while (busy() && errors_ == 0 && cycle_ - start < limit) {
     if (reset_request_) {
       // Sometimes a flush request in the first cycle after the reset
       reset_request_ = false;
@@ -566,7 +597,7 @@ bool Bench::run(Scenario& scenario) {
     if (scenario.hook) scenario.hook(cycle_);
     step();
   }
-  if (issued_packets_ < scenario.packets && errors_ == 0) error("traffic did not drain");
+  if (busy() && errors_ == 0) error("traffic did not drain");
 
   // Drain, then flush what is left and compare it with the model
   scenario.hook = nullptr;
@@ -626,6 +657,178 @@ bool Bench::run(Scenario& scenario) {
               credit_blocks_, flushes_done_, longest_flush_);
   std::fflush(stdout);
   return errors_ == 0;
+}
+
+// ---------------------------------------------------------------------------
+// SLOT RACES
+// ---------------------------------------------------------------------------
+// Flow A lives in set 0 way 0, the first pair of both scanner walks, and a
+// second op on it issues exactly gap slots after the first. Time stands still
+// except for the steps taken here.
+enum class Second { kPacket, kFlush, kAge, kMiss };
+
+struct Race {
+  const char* name;
+  unsigned gap;
+  bool update;  // the first op hits an A inserted earlier
+  Second second;
+};
+
+struct RaceState {
+  unsigned stage = 0;
+  uint64_t start = 0;
+  uint64_t first = 0;
+  Flow flow{0, 0};
+};
+
+constexpr unsigned kRaceDone = 5;
+constexpr uint64_t kRaceTimeout = 100000;
+constexpr uint32_t kFillerTag = 0x300000;
+constexpr uint32_t kIntruderTag = 0x3FFFFF;
+
+// The model must see the intended case, or the race proves nothing
+void check_race(Bench& bench, const Race& race, const RaceState& state) {
+  const std::vector<Issue>& log = bench.issues();
+  size_t i = 0;
+  while (i < log.size() && log[i].cycle != state.first) i++;
+  if (i == log.size() || log[i].kind != kKindPacket || log[i].tag != state.flow.tag) {
+    bench.error("first op of the race did not issue at cycle %" PRIu64, state.first);
+    return;
+  }
+  if (i + 1 == log.size()) {
+    bench.error("second op of the race never issued");
+    return;
+  }
+  const Issue& first = log[i];
+  const Issue& second = log[i + 1];
+  const uint64_t spacing = second.cycle - first.cycle;
+  if (spacing != 3 * race.gap) {
+    bench.error("second op issued %" PRIu64 " cycles after the first, not %u", spacing,
+                3 * race.gap);
+  }
+
+  const unsigned first_events = race.update ? kEvtHit : kEvtNewFlow;
+  if ((first.result.events & (kEvtHit | kEvtNewFlow)) != first_events ||
+      first.result.tree.flow != 0) {
+    bench.error("first op has events %02x in flow %x", first.result.events,
+                first.result.tree.flow);
+  }
+  const uint16_t count = race.update ? 2 : 1;
+
+  const OpResult& r = second.result;
+  switch (race.second) {
+    case Second::kPacket:
+      if (second.kind != kKindPacket || second.tag != state.flow.tag || r.events != kEvtHit ||
+          r.tree.flow != 0 || r.tree.feat[kFeatCount] != count + 1 ||
+          (r.tree.flags & kFlagNewFlow) != 0 || r.occupancy_delta != 0) {
+        bench.error("second packet is not a hit on A (events %02x count %u)", r.events,
+                    r.tree.feat[kFeatCount]);
+      }
+      break;
+    case Second::kFlush:
+    case Second::kAge: {
+      const bool flush = race.second == Second::kFlush;
+      if (second.kind != (flush ? kKindFlush : kKindAge) || second.set != 0 || second.way != 0 ||
+          !r.has_export || r.exp.reason != (flush ? kReasonFlushed : kReasonAged) ||
+          r.exp.tag != state.flow.tag || r.exp.count != count) {
+        bench.error("scanner op kind %u at set %u way %u does not export A with count %u",
+                    second.kind, second.set, second.way, count);
+      }
+      break;
+    }
+    case Second::kMiss:
+      if (second.kind != kKindPacket || !r.has_export || r.exp.reason != kReasonEvicted ||
+          r.exp.flow != 0 || r.exp.tag != state.flow.tag || r.exp.count != count) {
+        bench.error("miss does not evict A with count %u", count);
+      }
+      break;
+  }
+}
+
+void add_races(std::vector<Scenario>& list, Bench& bench, std::mt19937_64& rng) {
+  const Race races[] = {
+      {"gap5_packet", 5, false, Second::kPacket},
+      {"gap5_flush", 5, false, Second::kFlush},
+      {"gap5_age", 5, false, Second::kAge},
+      {"gap1_flush_insert", 1, false, Second::kFlush},
+      {"gap1_flush_update", 1, true, Second::kFlush},
+      {"gap1_age_insert", 1, false, Second::kAge},
+      {"gap1_age_update", 1, true, Second::kAge},
+      {"gap1_evict_insert", 1, false, Second::kMiss},
+      {"gap1_evict_update", 1, true, Second::kMiss},
+  };
+  for (const Race& race : races) {
+    Scenario s;
+    s.name = race.name;
+    s.packets = 0;
+    s.rate = 0.0;
+    s.not_keyed_chance = 0.0;
+    if (race.second == Second::kAge) {
+      // The timer never expires by itself, only the kick issues an aging op
+      s.age_interval = 0xFFFFFFFF;
+      s.age_timeout = 0;
+    }
+    s.flow = [](uint64_t) { return Flow{0, 0}; };
+    auto state = std::make_shared<RaceState>();
+    state->flow = Flow{0, 0x0A0000 + static_cast<uint32_t>(rng() & 0xFFFF)};
+    Bench* b = &bench;
+    s.hook = [b, race, state](uint64_t cycle) {
+      RaceState& st = *state;
+      if (st.stage == 0) {
+        st.start = cycle;
+        st.stage = 1;
+      }
+      if (st.stage < kRaceDone && cycle - st.start > kRaceTimeout) {
+        b->error("race stuck in stage %u", st.stage);
+        st.stage = kRaceDone;
+        return;
+      }
+      const uint64_t at = st.first + 3 * race.gap;
+      switch (st.stage) {
+        case 1:
+          // Setup: A itself for an update, and a full set for a victim race
+          if (!b->ready() || !b->pipe_quiet() || b->flush_busy()) return;
+          b->freeze_time(true);
+          if (race.update) b->push(st.flow);
+          if (race.second == Second::kMiss) {
+            for (unsigned w = race.update ? 1 : 0; w < PIPE_WAYS; w++) {
+              b->push({0, kFillerTag + w});
+            }
+          }
+          st.stage = 2;
+          break;
+        case 2:
+          // First op, issued in this cycle. Every way of a victim race keeps
+          // the same last time, so the tie goes to way 0.
+          if (!b->pipe_quiet() || !b->slot_next()) return;
+          if (race.update && race.second != Second::kMiss) b->advance_time(5);
+          b->push(st.flow);
+          st.first = cycle;
+          st.stage = 3;
+          break;
+        case 3:
+          // One time step after the first op, so a zero timeout expires A
+          if (cycle == st.first + 1 && race.second != Second::kMiss) b->advance_time(1);
+          if (cycle + 1 == at && race.second == Second::kFlush && !b->request_flush()) {
+            b->error("flush request refused");
+          }
+          if (cycle + 1 == at && race.second == Second::kAge) b->kick_aging();
+          if (cycle == at && race.second == Second::kPacket) b->push(st.flow);
+          if (cycle == at && race.second == Second::kMiss) b->push({0, kIntruderTag});
+          if (cycle == at) st.stage = 4;
+          break;
+        case 4:
+          if (cycle < at + kWritebackCycle + 2) return;
+          check_race(*b, race, st);
+          st.stage = kRaceDone;
+          break;
+        default:
+          break;
+      }
+    };
+    s.running = [state]() { return state->stage < kRaceDone; };
+    list.push_back(s);
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -863,6 +1066,7 @@ std::vector<Scenario> build_scenarios(Bench& bench, std::mt19937_64& rng) {
     s.needs = {NEED(hits)};
     list.push_back(s);
   }
+  add_races(list, bench, rng);
   return list;
 }
 
