@@ -47,8 +47,10 @@ test: $(UNIT_TESTS)
 # MUTANTS: deliberate one-line faults, each run on a copy against its test
 # ---------------------------------------------------------------------------
 MUTANT_TESTS ?=
-mutants:
-	python3 $(ROOT)/dv/mutants/mutants.py run --build $(BUILD)/mutants $(if $(MUTANT_TESTS),--tests $(MUTANT_TESTS))
+mutants: top-pcaps
+	python3 $(ROOT)/dv/mutants/mutants.py run --build $(BUILD)/mutants \
+	  --make-var TOP_PCAPS=$(TOP_PCAPS) --make-var TOP_PYTHON=$(TOP_PYTHON) \
+	  $(if $(MUTANT_TESTS),--tests $(MUTANT_TESTS))
 
 # ---------------------------------------------------------------------------
 # CI
