@@ -186,6 +186,8 @@ def run_one(row, args):
                               timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return row, "time-out"
+    with open(os.path.join(args.build, f"m{int(row['id']):02d}.log"), "w") as log:
+        log.write(test.stdout + test.stderr)
     if test.returncode == 0:
         return row, "survived"
     shutil.rmtree(tree, ignore_errors=True)
