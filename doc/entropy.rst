@@ -156,6 +156,13 @@ and reports the largest error seen in simulation.
 Pipeline
 --------
 
+The weighted sum and the normalization each take a carry-save stage and an add,
+so that no stage holds more than one carry-propagate add. A tree of 3:2 counters
+reduces the seven weighted table entries of S, or the seven terms of Q with the
+rounding constant 8, to a carry-save pair, and the next stage adds the pair. The
+pair of Q + 8 is kept 21 bits wide and added modulo 2^21, because its words can
+carry past bit 20 although Q + 8 cannot.
+
 .. list-table::
    :header-rows: 1
 
@@ -172,15 +179,15 @@ Pipeline
    * - 5
      - f_k k and f_k k^2
    * - 6
-     - u_k
-   * - 7
      - i_k
-   * - 8
+   * - 7
      - T[i_k]
+   * - 8
+     - S in carry-save form
    * - 9
      - S
    * - 10
-     - Q in two partial sums
+     - Q + 8 in carry-save form
    * - 11
      - V
    * - 12

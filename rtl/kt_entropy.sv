@@ -26,6 +26,7 @@ module kt_entropy
   localparam int unsigned GuardW = 4;
   localparam int unsigned ScaledW = SumW + GuardW;
   localparam int unsigned Terms = 7;
+  localparam int unsigned Operands = Terms + 1;  // inputs of the carry-save tree
   localparam int unsigned QW = 21;
   localparam int unsigned ValueW = 17;
   localparam int unsigned LenW = 3;  // L = n - 1, 3 to 7
@@ -76,6 +77,18 @@ module kt_entropy
       end
     end
     return acc;
+  endfunction
+
+  // Tree of 3:2 counters. The two words returned add up to the operands modulo 2^SumW.
+  function automatic logic [1:0][SumW-1:0] carry_save(logic [Operands-1:0][SumW-1:0] operands);
+    logic [3*Operands-5:0][SumW-1:0] words;
+    words[Operands-1:0] = operands;
+    for (int i = 0; i < Operands - 2; i++) begin
+      words[Operands+2*i] = words[3*i] ^ words[3*i+1] ^ words[3*i+2];
+      words[Operands+2*i+1] = (words[3*i] & words[3*i+1] | words[3*i] & words[3*i+2] |
+                               words[3*i+1] & words[3*i+2]) << 1;
+    end
+    return words[3*Operands-5-:2];
   endfunction
 
   // d^k[j] is the xor of g[j+i] over the i with C(k, i) odd, i.e. i a bit subset of k
@@ -193,7 +206,6 @@ module kt_entropy
   logic [Orders-1:0][ FoldW-1:0]                fold2_q;
   logic [Orders-1:0][Prod1W-1:0]                prod1_q;
   logic [Orders-1:0][Prod2W-1:0]                prod2_q;
-  logic [Orders-1:0][ ProbW-1:0]                prob_q;
   logic [Orders-1:0][IndexW-1:0]                index_q;
   logic [Orders-1:0][TableW-1:0]                entry_q;
 
@@ -264,20 +276,16 @@ module kt_entropy
       endcase
     end
 
-    always_ff @(posedge clk_i) begin
-      prob_q[k] <= prob;
-    end
-
     // TABLE INDEX
     always_comb begin
-      priority casez (prob_q[k][15:10])
-        6'b1?????: index = {3'd6, prob_q[k][14:8]};
-        6'b01????: index = {3'd5, prob_q[k][13:7]};
-        6'b001???: index = {3'd4, prob_q[k][12:6]};
-        6'b0001??: index = {3'd3, prob_q[k][11:5]};
-        6'b00001?: index = {3'd2, prob_q[k][10:4]};
-        6'b000001: index = {3'd1, prob_q[k][9:3]};
-        default:   index = {3'd0, prob_q[k][9:3]};
+      priority casez (prob[15:10])
+        6'b1?????: index = {3'd6, prob[14:8]};
+        6'b01????: index = {3'd5, prob[13:7]};
+        6'b001???: index = {3'd4, prob[12:6]};
+        6'b0001??: index = {3'd3, prob[11:5]};
+        6'b00001?: index = {3'd2, prob[10:4]};
+        6'b000001: index = {3'd1, prob[9:3]};
+        default:   index = {3'd0, prob[9:3]};
       endcase
     end
 
@@ -295,55 +303,55 @@ module kt_entropy
       entry_q[k] <= entry;
     end
 
-    `KT_ASSERT_ALWAYS(prob_range, !valid_q[6] || prob_q[k] <= ProbW'(1 << (ProbW - 1)))
+    `KT_ASSERT_ALWAYS(prob_range, !valid_q[5] || prob <= ProbW'(1 << (ProbW - 1)))
   end
 
   // ---------------------------------------------------------------------------
   // WEIGHTED SUM
   // ---------------------------------------------------------------------------
-  logic [SumW-1:0] sum, sum_q;
+  logic [Operands-1:0][SumW-1:0] weighted;
+  logic [1:0][SumW-1:0] sum_pair_q;  // S in carry-save form
+  logic [SumW-1:0] sum_q;
 
   always_comb begin
-    sum = '0;
+    weighted = '0;
     for (int k = 0; k < Orders; k++) begin
-      if (LenW'(k) < len_q[8]) begin
-        sum = sum + (SumW'(entry_q[k]) << k);
+      if (LenW'(k) < len_q[7]) begin
+        weighted[k] = SumW'(entry_q[k]) << k;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_q <= sum;
+    sum_pair_q <= carry_save(weighted);
+    sum_q      <= sum_pair_q[0] + sum_pair_q[1];
   end
 
   // ---------------------------------------------------------------------------
   // NORMALIZATION
   // ---------------------------------------------------------------------------
   // Division by 2^L - 1 as the series 2^-L + 2^-2L + ..., split over two cycles
-  localparam int unsigned HeadTerms = 4;
-
   logic [ScaledW-1:0] scaled;
-  logic [QW-1:0] head, tail, head_q, tail_q;
+  logic [Operands-1:0][SumW-1:0] series;
+  logic [1:0][SumW-1:0] series_pair;
+  logic [1:0][QW-1:0] series_pair_q;  // Q + 8 in carry-save form
   logic [ValueW-1:0] quotient_q;
 
   assign scaled = {sum_q, GuardW'(0)};
 
   always_comb begin
-    head = QW'(1 << (GuardW - 1));
-    tail = '0;
+    series[0] = SumW'(1 << (GuardW - 1));
     for (int j = 1; j <= Terms; j++) begin
-      if (j <= HeadTerms) begin
-        head = head + QW'(series_term(scaled, len_q[9], j));
-      end else begin
-        tail = tail + QW'(series_term(scaled, len_q[9], j));
-      end
+      series[j] = SumW'(series_term(scaled, len_q[9], j));
     end
+    series_pair = carry_save(series);
   end
 
+  // The pair can wrap past 2^QW. The add must stay QW bits wide to drop that carry.
   always_ff @(posedge clk_i) begin
-    head_q     <= head;
-    tail_q     <= tail;
-    quotient_q <= ValueW'((head_q + tail_q) >> GuardW);
+    series_pair_q[0] <= QW'(series_pair[0]);
+    series_pair_q[1] <= QW'(series_pair[1]);
+    quotient_q       <= ValueW'(QW'(series_pair_q[0] + series_pair_q[1]) >> GuardW);
   end
 
   // ---------------------------------------------------------------------------
