@@ -59,4 +59,5 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) coverage
 	$(MAKE) mutants
