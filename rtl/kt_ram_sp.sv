@@ -4,8 +4,8 @@
 // Arrays above MacroBits are tiled from 2048x39 macros when KT_MACROS is
 // defined, and flops otherwise. A read during a write returns the old word.
 module kt_ram_sp #(
-  parameter int unsigned Depth = 2048,
-  parameter int unsigned Width = 39,
+  parameter  int unsigned Depth = 2048,
+  parameter  int unsigned Width = 39,
   localparam int unsigned AddrW = $clog2(Depth)
 ) (
   input  logic             clk_i,
@@ -16,17 +16,23 @@ module kt_ram_sp #(
   output logic [Width-1:0] rdata_o
 );
 
+  localparam int unsigned MacroWidth = 39;
+  localparam int unsigned Tiles = (Width + MacroWidth - 1) / MacroWidth;
 `ifdef KT_MACROS
   localparam int unsigned MacroBits = 4096;
   localparam int unsigned MacroDepth = 2048;
-  localparam int unsigned MacroWidth = 39;
-  localparam int unsigned Tiles = (Width + MacroWidth - 1) / MacroWidth;
+  localparam bit UseMacro = (Depth * Width > MacroBits) && (Depth == MacroDepth);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  if (Depth * Width > MacroBits && Depth == MacroDepth) begin : g_macro
+  if (UseMacro) begin : g_macro
     logic [Tiles*MacroWidth-1:0] wdata_pad, rdata_pad;
 
     assign wdata_pad = (Tiles * MacroWidth)'(wdata_i);
 
+    // The macro is only named in builds that map RAMs to it
+`ifdef KT_MACROS
     for (genvar t = 0; t < Tiles; t++) begin : g_tile
       fakeram7_2048x39 u_macro (
         .clk    (clk_i),
@@ -37,12 +43,10 @@ module kt_ram_sp #(
         .rd_out (rdata_pad[t*MacroWidth+:MacroWidth])
       );
     end
+`endif
 
     assign rdata_o = rdata_pad[Width-1:0];
   end else begin : g_flops
-`else
-  begin : g_flops
-`endif
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
