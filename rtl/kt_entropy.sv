@@ -4,10 +4,10 @@
 module kt_entropy
   import kt_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  kt_ent_req_t req_i,
-    output kt_ent_res_t res_o
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  kt_ent_req_t req_i,
+  output kt_ent_res_t res_o
 );
 
   localparam int unsigned Orders = 7;  // derivative orders 0 to 6
@@ -295,8 +295,8 @@ module kt_entropy
 
     // TABLE
     kt_entropy_table u_table (
-        .index_i(index_q[k]),
-        .value_o(entry)
+      .index_i(index_q[k]),
+      .value_o(entry)
     );
 
     always_ff @(posedge clk_i) begin

@@ -4,15 +4,15 @@
 module kt_export
   import kt_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      push_i,
-    input  kt_export_t                data_i,
-    output logic       [KT_EXP_W-1:0] m_exp_tdata_o,
-    output logic                      m_exp_tvalid_o,
-    input  logic                      m_exp_tready_i,
-    output logic                      credit_o,
-    output kt_evt_t                   evt_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      push_i,
+  input  kt_export_t                data_i,
+  output logic       [KT_EXP_W-1:0] m_exp_tdata_o,
+  output logic                      m_exp_tvalid_o,
+  input  logic                      m_exp_tready_i,
+  output logic                      credit_o,
+  output kt_evt_t                   evt_o
 );
 
   localparam int unsigned LevelW = $clog2(KT_EXP_DEPTH + 1);
@@ -27,15 +27,15 @@ module kt_export
       .Width(KT_EXP_W),
       .Depth(KT_EXP_DEPTH)
   ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push_i),
-      .data_i (data_i),
-      .full_o (full),
-      .pop_i  (pop),
-      .valid_o(m_exp_tvalid_o),
-      .data_o (head),
-      .level_o(level)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (push_i),
+    .data_i (data_i),
+    .full_o (full),
+    .pop_i  (pop),
+    .valid_o(m_exp_tvalid_o),
+    .data_o (head),
+    .level_o(level)
   );
 
   assign pop           = m_exp_tvalid_o && m_exp_tready_i;

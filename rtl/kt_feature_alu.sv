@@ -4,11 +4,11 @@
 module kt_feature_alu
   import kt_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  kt_alu_op_t  op_i,
-    input  kt_stats_t   stats_i,
-    output kt_alu_res_t res_o
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  kt_alu_op_t  op_i,
+  input  kt_stats_t   stats_i,
+  output kt_alu_res_t res_o
 );
 
   // ---------------------------------------------------------------------------
@@ -212,17 +212,17 @@ module kt_feature_alu
   logic [RShiftW-1:0] recip_shift[Features];
 
   kt_recip u_recip (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (op_i.valid),
-      .count_i    (op_i.count),
-      .wexp_i     (wexp),
-      .len_exact_i(exact[0]),
-      .iat_exact_i(exact[1]),
-      .len_man_o  (recip_man[0]),
-      .len_shift_o(recip_shift[0]),
-      .iat_man_o  (recip_man[1]),
-      .iat_shift_o(recip_shift[1])
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (op_i.valid),
+    .count_i    (op_i.count),
+    .wexp_i     (wexp),
+    .len_exact_i(exact[0]),
+    .iat_exact_i(exact[1]),
+    .len_man_o  (recip_man[0]),
+    .len_shift_o(recip_shift[0]),
+    .iat_man_o  (recip_man[1]),
+    .iat_shift_o(recip_shift[1])
   );
 
   // ---------------------------------------------------------------------------

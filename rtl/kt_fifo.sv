@@ -2,19 +2,19 @@
 `include "kt_assert.svh"
 
 module kt_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+  parameter  int unsigned Width  = 8,
+  parameter  int unsigned Depth  = 4,
+  localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
   localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic              push_i,
-  input  logic [Width-1:0]  data_i,
+  input  logic [ Width-1:0] data_i,
   output logic              full_o,
   input  logic              pop_i,
   output logic              valid_o,
-  output logic [Width-1:0]  data_o,
+  output logic [ Width-1:0] data_o,
   output logic [LevelW-1:0] level_o
 );
 
@@ -38,7 +38,9 @@ module kt_fifo #(
     if (do_pop) begin
       rd_ptr_d = (rd_ptr_q == PtrW'(Depth - 1)) ? '0 : rd_ptr_q + 1'b1;
     end
-    case ({do_push, do_pop})
+    case ({
+      do_push, do_pop
+    })
       2'b10:   level_d = level_q + 1'b1;
       2'b01:   level_d = level_q - 1'b1;
       default: level_d = level_q;

@@ -55,8 +55,8 @@ module kt_flow_table
     logic [KT_ENTRY_W-1:0] rdata;
 
     kt_ram_sp #(
-      .Depth(Sets),
-      .Width(KT_ENTRY_W)
+        .Depth(Sets),
+        .Width(KT_ENTRY_W)
     ) u_ram (
       .clk_i  (clk_i),
       .req_i  (rd_i || (wr_i && wr_ways_i[w])),

@@ -4,16 +4,16 @@
 module kt_meta_fifo
   import kt_pkg::*;
 #(
-    localparam int unsigned LevelW = $clog2(KT_META_DEPTH + 1)
+  localparam int unsigned LevelW = $clog2(KT_META_DEPTH + 1)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  push_i,
-    input  kt_meta_t              data_i,
-    input  logic                  pop_i,
-    output logic                  valid_o,
-    output kt_meta_t              data_o,
-    output logic     [LevelW-1:0] level_o
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  push_i,
+  input  kt_meta_t              data_i,
+  input  logic                  pop_i,
+  output logic                  valid_o,
+  output kt_meta_t              data_o,
+  output logic     [LevelW-1:0] level_o
 );
 
   localparam int unsigned MetaW = $bits(kt_meta_t);
@@ -25,15 +25,15 @@ module kt_meta_fifo
       .Width(MetaW),
       .Depth(KT_META_DEPTH)
   ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push_i),
-      .data_i (data_i),
-      .full_o (full),
-      .pop_i  (pop_i),
-      .valid_o(valid_o),
-      .data_o (head),
-      .level_o(level_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (push_i),
+    .data_i (data_i),
+    .full_o (full),
+    .pop_i  (pop_i),
+    .valid_o(valid_o),
+    .data_o (head),
+    .level_o(level_o)
   );
 
   assign data_o = kt_meta_t'(head);

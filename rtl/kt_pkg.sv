@@ -145,15 +145,15 @@ package kt_pkg;
   // ---------------------------------------------------------------------------
   // Sampled per packet at first-beat acceptance
   typedef struct packed {
-    logic                    port_mode;  // 1: 4x25G, port in key
-    logic                    key_v6;  // 1: IPv6 keys
-    kt_ent_m_e               ent_m;
-    logic [KT_ENT_N_W-1:0]   ent_n;
-    logic [KT_SAMPLE_W-1:0]  ent_thr;
-    logic [KT_WEXP_W-1:0]    wexp;
-    logic [KT_TSCALE_W-1:0]  tscale;
-    logic                    bank;  // active tree bank
-    logic                    bank_valid;  // active bank holds a committed program
+    logic                   port_mode;   // 1: 4x25G, port in key
+    logic                   key_v6;      // 1: IPv6 keys
+    kt_ent_m_e              ent_m;
+    logic [KT_ENT_N_W-1:0]  ent_n;
+    logic [KT_SAMPLE_W-1:0] ent_thr;
+    logic [KT_WEXP_W-1:0]   wexp;
+    logic [KT_TSCALE_W-1:0] tscale;
+    logic                   bank;        // active tree bank
+    logic                   bank_valid;  // active bank holds a committed program
   } kt_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -161,19 +161,19 @@ package kt_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KT_SEQ_W-1:0]     seq;
-    logic [KT_PORT_W-1:0]    port;  // ingress port, 0 in 1x100G mode
+    logic [KT_PORT_W-1:0]    port;        // ingress port, 0 in 1x100G mode
     logic                    keyed;
     logic                    no_l4;
     logic                    parse_err;
-    logic [KT_SET_W-1:0]     set;  // CRC-32 of the key, low bits
-    logic [KT_TAG_W-1:0]     tag;  // CRC-32C of the key, low bits
+    logic [KT_SET_W-1:0]     set;         // CRC-32 of the key, low bits
+    logic [KT_TAG_W-1:0]     tag;         // CRC-32C of the key, low bits
     logic [KT_PROTO_W-1:0]   proto;
     logic [KT_L4PORT_W-1:0]  sport;
     logic [KT_L4PORT_W-1:0]  dport;
-    logic [KT_SAMPLE_W-1:0]  len;  // IP length, saturated
-    logic [KT_TIME_W-1:0]    arrival;  // time units at first beat
-    logic [KT_WIN_W-1:0]     payload;  // payload byte 0 in bits 255:248
-    logic [KT_WIN_CNT_W-1:0] pay_bytes;  // valid payload bytes, 0 to 32
+    logic [KT_SAMPLE_W-1:0]  len;         // IP length, saturated
+    logic [KT_TIME_W-1:0]    arrival;     // time units at first beat
+    logic [KT_WIN_W-1:0]     payload;     // payload byte 0 in bits 255:248
+    logic [KT_WIN_CNT_W-1:0] pay_bytes;   // valid payload bytes, 0 to 32
     kt_ent_m_e               ent_m;
     logic [KT_ENT_N_W-1:0]   ent_n;
     logic [KT_SAMPLE_W-1:0]  ent_thr;
@@ -216,11 +216,11 @@ package kt_pkg;
   typedef struct packed {
     logic                   valid;
     kt_alu_kind_e           kind;
-    logic [KT_SAMPLE_W-1:0] len;  // length sample
-    logic [KT_SAMPLE_W-1:0] iat;  // IAT sample, ALU_UPDATE only
+    logic [KT_SAMPLE_W-1:0] len;    // length sample
+    logic [KT_SAMPLE_W-1:0] iat;    // IAT sample, ALU_UPDATE only
     logic [KT_CNT_W-1:0]    count;  // packets of the flow before this op
     logic [KT_WEXP_W-1:0]   wexp;
-    logic [KT_FWD_W-1:0]    fwd;  // 0: state from stats_i, d: from the op d slots older
+    logic [KT_FWD_W-1:0]    fwd;    // 0: state from stats_i, d: from the op d slots older
   } kt_alu_op_t;
 
   // ---------------------------------------------------------------------------
@@ -228,8 +228,8 @@ package kt_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                   valid;
-    kt_stats_t              stats;  // state after this op, the writeback value
-    kt_stats_t              prior;  // forwarded state before this op, for victim export
+    kt_stats_t              stats;          // state after this op, the writeback value
+    kt_stats_t              prior;          // forwarded state before this op, for victim export
     logic [KT_SAMPLE_W-1:0] len_mean_code;  // tree features of stats
     logic [KT_SAMPLE_W-1:0] len_var_code;
     logic [KT_SAMPLE_W-1:0] iat_mean_code;
@@ -250,7 +250,7 @@ package kt_pkg;
 
   typedef struct packed {
     logic                   valid;
-    logic [KT_SAMPLE_W-1:0] value;  // Q0.16, 0xFFFF when invalid
+    logic [KT_SAMPLE_W-1:0] value;    // Q0.16, 0xFFFF when invalid
     logic                   invalid;
     logic                   low;
   } kt_ent_res_t;
@@ -271,17 +271,18 @@ package kt_pkg;
     logic new_flow;
   } kt_vflags_t;
 
-  localparam int unsigned KT_VRD_RSVD_W = KT_VRD_W - $bits(kt_vflags_t) - KT_SEQ_W - 8 - KT_ACTION_W
-      - KT_CLASS_W - KT_FLOW_W;
+  localparam int unsigned KT_VRD_RSVD_W = KT_VRD_W - $bits(
+      kt_vflags_t
+  ) - KT_SEQ_W - 8 - KT_ACTION_W - KT_CLASS_W - KT_FLOW_W;
 
   typedef struct packed {
-    logic [KT_VRD_RSVD_W-1:0] rsvd;
-    kt_vflags_t               flags;
-    logic [KT_SEQ_W-1:0]      seq;
-    logic [7:0]               entropy;
-    logic [KT_ACTION_W-1:0]   action;
-    logic [KT_CLASS_W-1:0]    cls;
-    logic [KT_FLOW_W-1:0]     flow;
+    logic [KT_VRD_RSVD_W-1:0]   rsvd;
+    kt_vflags_t                 flags;
+    logic [KT_SEQ_W-1:0]        seq;
+    logic [7:0]                 entropy;
+    logic [KT_ACTION_W-1:0]     action;
+    logic [KT_CLASS_W-1:0]      cls;
+    logic [KT_FLOW_W-1:0] flow;
   } kt_verdict_t;
 
   typedef logic [KT_FEATURES-1:0][KT_SAMPLE_W-1:0] kt_feat_vec_t;
@@ -291,14 +292,14 @@ package kt_pkg;
     logic         bank;
     logic         bank_valid;
     kt_feat_vec_t feat;
-    kt_verdict_t  vrd;  // class, action and no_program filled by the tree
+    kt_verdict_t  vrd;         // class, action and no_program filled by the tree
   } kt_tree_in_t;
 
   // Tree node as stored
   typedef struct packed {
     logic                 leaf;
     logic [KT_FSEL_W-1:0] fsel;
-    logic [KT_THR_W-1:0]  thr;  // leaf: {action, class} in the low bits
+    logic [KT_THR_W-1:0]  thr;   // leaf: {action, class} in the low bits
   } kt_node_t;
 
   // ---------------------------------------------------------------------------
@@ -308,15 +309,15 @@ package kt_pkg;
       - KT_STATS_W - KT_TIME_W - KT_SEQ_W;
 
   typedef struct packed {
-    logic [KT_EXP_RSVD_W-1:0] rsvd;
-    logic [KT_SEQ_W-1:0]      next_seq;
-    logic [KT_TIME_W-1:0]     op_time;
-    kt_stats_t                stats;
-    logic [KT_TIME_W-1:0]     last;
-    logic [KT_CNT_W-1:0]      count;
-    logic [KT_TAG_W-1:0]      tag;
-    logic [KT_FLOW_W-1:0]     flow;
-    kt_exp_reason_e           reason;
+    logic [KT_EXP_RSVD_W-1:0]   rsvd;
+    logic [KT_SEQ_W-1:0]        next_seq;
+    logic [KT_TIME_W-1:0]       op_time;
+    kt_stats_t                  stats;
+    logic [KT_TIME_W-1:0]       last;
+    logic [KT_CNT_W-1:0]        count;
+    logic [KT_TAG_W-1:0]        tag;
+    logic [KT_FLOW_W-1:0] flow;
+    kt_exp_reason_e             reason;
   } kt_export_t;
 
   // ---------------------------------------------------------------------------

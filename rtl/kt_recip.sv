@@ -4,21 +4,21 @@
 module kt_recip
   import kt_pkg::*;
 #(
-    localparam int unsigned ManW   = 16,
-    localparam int unsigned ShiftW = 5
+  localparam int unsigned ManW   = 16,
+  localparam int unsigned ShiftW = 5
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 valid_i,
-    input  logic [ KT_CNT_W-1:0] count_i,      // P, the flow's packets before this one
-    input  logic [KT_WEXP_W-1:0] wexp_i,       // k, already clamped to 8..12
-    input  logic                 len_exact_i,  // use 1/(P+1), else 2^-k
-    input  logic                 iat_exact_i,  // use 1/P, else 2^-k
-    // r = man * 2^-(15 + shift), two cycles after valid_i and not registered
-    output logic [     ManW-1:0] len_man_o,
-    output logic [   ShiftW-1:0] len_shift_o,
-    output logic [     ManW-1:0] iat_man_o,
-    output logic [   ShiftW-1:0] iat_shift_o
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 valid_i,
+  input  logic [ KT_CNT_W-1:0] count_i,      // P, the flow's packets before this one
+  input  logic [KT_WEXP_W-1:0] wexp_i,       // k, already clamped to 8..12
+  input  logic                 len_exact_i,  // use 1/(P+1), else 2^-k
+  input  logic                 iat_exact_i,  // use 1/P, else 2^-k
+  // r = man * 2^-(15 + shift), two cycles after valid_i and not registered
+  output logic [     ManW-1:0] len_man_o,
+  output logic [   ShiftW-1:0] len_shift_o,
+  output logic [     ManW-1:0] iat_man_o,
+  output logic [   ShiftW-1:0] iat_shift_o
 );
 
   localparam int unsigned DivW = KT_CNT_W + 1;  // m up to 65536

@@ -4,46 +4,46 @@
 module kt_regs
   import kt_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // APB4
-    input  logic [KT_APB_ADDR_W-1:0] paddr_i,
-    input  logic                     psel_i,
-    input  logic                     penable_i,
-    input  logic                     pwrite_i,
-    input  logic [KT_APB_DATA_W-1:0] pwdata_i,
-    input  logic [              3:0] pstrb_i,
-    input  logic [              2:0] pprot_i,
-    output logic [KT_APB_DATA_W-1:0] prdata_o,
-    output logic                     pready_o,
-    output logic                     pslverr_o,
+  // APB4
+  input  logic [KT_APB_ADDR_W-1:0] paddr_i,
+  input  logic                     psel_i,
+  input  logic                     penable_i,
+  input  logic                     pwrite_i,
+  input  logic [KT_APB_DATA_W-1:0] pwdata_i,
+  input  logic [              3:0] pstrb_i,
+  input  logic [              2:0] pprot_i,
+  output logic [KT_APB_DATA_W-1:0] prdata_o,
+  output logic                     pready_o,
+  output logic                     pslverr_o,
 
-    // Configuration and commands
-    output kt_cfg_t                 cfg_o,
-    output logic    [KT_TIME_W-1:0] age_timeout_o,
-    output logic    [KT_TIME_W-1:0] age_interval_o,
-    output logic                    flush_o,
+  // Configuration and commands
+  output kt_cfg_t                 cfg_o,
+  output logic    [KT_TIME_W-1:0] age_timeout_o,
+  output logic    [KT_TIME_W-1:0] age_interval_o,
+  output logic                    flush_o,
 
-    // Status
-    input logic                   flush_busy_i,
-    input logic                   init_done_i,
-    input logic    [KT_OCC_W-1:0] occupancy_i,
-    input logic                   parser_busy_i,
-    input logic                   meta_valid_i,
-    input logic                   pipe_idle_i,
-    input logic                   tree_done_i,
-    input logic                   tree_bank_i,
-    input kt_evt_t                evt_i,
+  // Status
+  input logic                   flush_busy_i,
+  input logic                   init_done_i,
+  input logic    [KT_OCC_W-1:0] occupancy_i,
+  input logic                   parser_busy_i,
+  input logic                   meta_valid_i,
+  input logic                   pipe_idle_i,
+  input logic                   tree_done_i,
+  input logic                   tree_bank_i,
+  input kt_evt_t                evt_i,
 
-    // Tree node window (shadow bank)
-    output logic                         node_we_o,
-    output logic                         node_bank_o,
-    output logic     [KT_NODE_IDX_W-1:0] node_idx_o,
-    output kt_node_t                     node_wdata_o,
-    output logic                         node_rbank_o,
-    output logic     [KT_NODE_IDX_W-1:0] node_ridx_o,
-    input  kt_node_t                     node_rdata_i
+  // Tree node window (shadow bank)
+  output logic                         node_we_o,
+  output logic                         node_bank_o,
+  output logic     [KT_NODE_IDX_W-1:0] node_idx_o,
+  output kt_node_t                     node_wdata_o,
+  output logic                         node_rbank_o,
+  output logic     [KT_NODE_IDX_W-1:0] node_ridx_o,
+  input  kt_node_t                     node_rdata_i
 );
 
   // ---------------------------------------------------------------------------

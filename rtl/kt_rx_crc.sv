@@ -2,12 +2,12 @@
 module kt_rx_crc
   import kt_pkg::*;
 #(
-    parameter int unsigned KeyBytes = 38,
-    localparam int unsigned KeyW = 8 * KeyBytes
+  parameter int unsigned KeyBytes = 38,
+  localparam int unsigned KeyW = 8 * KeyBytes
 ) (
-    input  logic [KeyBytes-1:0][7:0] key_i,  // key_i[0] is hashed first
-    output logic [KT_SET_W-1:0]      set_o,
-    output logic [KT_TAG_W-1:0]      tag_o
+  input  logic [KeyBytes-1:0][7:0] key_i,  // key_i[0] is hashed first
+  output logic [KT_SET_W-1:0]      set_o,
+  output logic [KT_TAG_W-1:0]      tag_o
 );
 
   localparam int unsigned CrcW = 32;

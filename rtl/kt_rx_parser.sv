@@ -4,37 +4,37 @@
 module kt_rx_parser
   import kt_pkg::*;
 #(
-    localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1)
+  localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1)
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic    [KT_TIME_NS_W-1:0] time_ns_i,
-    input kt_cfg_t                    cfg_i,
-    input logic                       enable_i,
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic    [KT_TIME_NS_W-1:0] time_ns_i,
+  input kt_cfg_t                    cfg_i,
+  input logic                       enable_i,
 
-    // Receive stream
-    input  logic [KT_DATA_W-1:0] s_axis_tdata_i,
-    input  logic [KT_KEEP_W-1:0] s_axis_tkeep_i,
-    input  logic [KT_USER_W-1:0] s_axis_tuser_i,
-    input  logic                 s_axis_tlast_i,
-    input  logic                 s_axis_tvalid_i,
-    output logic                 s_axis_tready_o,
+  // Receive stream
+  input  logic [KT_DATA_W-1:0] s_axis_tdata_i,
+  input  logic [KT_KEEP_W-1:0] s_axis_tkeep_i,
+  input  logic [KT_USER_W-1:0] s_axis_tuser_i,
+  input  logic                 s_axis_tlast_i,
+  input  logic                 s_axis_tvalid_i,
+  output logic                 s_axis_tready_o,
 
-    // Packet stream out
-    output logic [KT_DATA_W-1:0] m_pkt_tdata_o,
-    output logic [KT_KEEP_W-1:0] m_pkt_tkeep_o,
-    output logic [KT_USER_W-1:0] m_pkt_tuser_o,
-    output logic                 m_pkt_tlast_o,
-    output logic                 m_pkt_tvalid_o,
-    input  logic                 m_pkt_tready_i,
+  // Packet stream out
+  output logic [KT_DATA_W-1:0] m_pkt_tdata_o,
+  output logic [KT_KEEP_W-1:0] m_pkt_tkeep_o,
+  output logic [KT_USER_W-1:0] m_pkt_tuser_o,
+  output logic                 m_pkt_tlast_o,
+  output logic                 m_pkt_tvalid_o,
+  input  logic                 m_pkt_tready_i,
 
-    // Metadata records
-    input  logic     [MetaLevelW-1:0] meta_level_i,
-    output logic                      meta_push_o,
-    output kt_meta_t                  meta_o,
+  // Metadata records
+  input  logic     [MetaLevelW-1:0] meta_level_i,
+  output logic                      meta_push_o,
+  output kt_meta_t                  meta_o,
 
-    output logic    busy_o,
-    output kt_evt_t evt_o
+  output logic    busy_o,
+  output kt_evt_t evt_o
 );
 
   localparam int unsigned BeatIdxW = 3;  // wraps, every record closes by beat 5
@@ -251,14 +251,14 @@ module kt_rx_parser
   kt_axis_slice #(
       .Width(SliceW)
   ) u_slice (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .s_data_i ({s_axis_tuser_i, s_axis_tlast_i, s_axis_tkeep_i, s_axis_tdata_i}),
-      .s_valid_i(accept),
-      .s_ready_o(slice_ready),
-      .m_data_o (slice_out),
-      .m_valid_o(m_pkt_tvalid_o),
-      .m_ready_i(m_pkt_tready_i)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .s_data_i ({s_axis_tuser_i, s_axis_tlast_i, s_axis_tkeep_i, s_axis_tdata_i}),
+    .s_valid_i(accept),
+    .s_ready_o(slice_ready),
+    .m_data_o (slice_out),
+    .m_valid_o(m_pkt_tvalid_o),
+    .m_ready_i(m_pkt_tready_i)
   );
 
   assign {m_pkt_tuser_o, m_pkt_tlast_o, m_pkt_tkeep_o, m_pkt_tdata_o} = slice_out;
@@ -569,31 +569,31 @@ module kt_rx_parser
   kt_rx_window #(
       .Bytes(2 * AddrBytes)
   ) u_addr_window (
-      .beat_i  (l4_q.beat.data),
-      .idx_i   (l4_q.beat.idx),
-      .quad_i  (l4_q.addr_quad),
-      .window_i(rec_q.addr),
-      .window_o(addr_d)
+    .beat_i  (l4_q.beat.data),
+    .idx_i   (l4_q.beat.idx),
+    .quad_i  (l4_q.addr_quad),
+    .window_i(rec_q.addr),
+    .window_o(addr_d)
   );
 
   kt_rx_window #(
       .Bytes(PortBytes)
   ) u_port_window (
-      .beat_i  (l4_q.beat.data),
-      .idx_i   (l4_q.beat.idx),
-      .quad_i  (l4_q.l4_quad),
-      .window_i(rec_q.ports),
-      .window_o(ports_d)
+    .beat_i  (l4_q.beat.data),
+    .idx_i   (l4_q.beat.idx),
+    .quad_i  (l4_q.l4_quad),
+    .window_i(rec_q.ports),
+    .window_o(ports_d)
   );
 
   kt_rx_window #(
       .Bytes(KT_WIN_BYTES)
   ) u_pay_window (
-      .beat_i  (l4_q.beat.data),
-      .idx_i   (l4_q.beat.idx),
-      .quad_i  (l4_q.l4.pay_quad),
-      .window_i(rec_q.payload),
-      .window_o(payload_d)
+    .beat_i  (l4_q.beat.data),
+    .idx_i   (l4_q.beat.idx),
+    .quad_i  (l4_q.l4.pay_quad),
+    .window_i(rec_q.payload),
+    .window_o(payload_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -682,9 +682,9 @@ module kt_rx_parser
   kt_rx_crc #(
       .KeyBytes(KeyBytes)
   ) u_crc (
-      .key_i(key),
-      .set_o(key_set),
-      .tag_o(key_tag)
+    .key_i(key),
+    .set_o(key_set),
+    .tag_o(key_tag)
   );
 
   always_comb begin

@@ -2,16 +2,16 @@
 module kt_rx_window
   import kt_pkg::*;
 #(
-    parameter int unsigned Bytes = 32,
-    localparam int unsigned LaneBytes = KT_DATA_W / 8,
-    localparam int unsigned BeatIdxW = 3,
-    localparam int unsigned QuadW = 6
+  parameter int unsigned Bytes = 32,
+  localparam int unsigned LaneBytes = KT_DATA_W / 8,
+  localparam int unsigned BeatIdxW = 3,
+  localparam int unsigned QuadW = 6
 ) (
-    input  logic [KT_DATA_W-1:0]      beat_i,
-    input  logic [ BeatIdxW-1:0]      idx_i,     // beat index within the frame
-    input  logic [    QuadW-1:0]      quad_i,    // window starts at frame byte 4*quad_i + 2
-    input  logic [    Bytes-1:0][7:0] window_i,
-    output logic [    Bytes-1:0][7:0] window_o
+  input  logic [KT_DATA_W-1:0]      beat_i,
+  input  logic [ BeatIdxW-1:0]      idx_i,     // beat index within the frame
+  input  logic [    QuadW-1:0]      quad_i,    // window starts at frame byte 4*quad_i + 2
+  input  logic [    Bytes-1:0][7:0] window_i,
+  output logic [    Bytes-1:0][7:0] window_o
 );
 
   // Every header length is a multiple of four bytes and the IP header starts

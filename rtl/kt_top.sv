@@ -4,35 +4,35 @@
 module kt_top
   import kt_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic [KT_TIME_NS_W-1:0]  time_ns_i,
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input logic [KT_TIME_NS_W-1:0] time_ns_i,
 
   // Receive stream
-  input  logic [KT_DATA_W-1:0]     s_axis_tdata_i,
-  input  logic [KT_KEEP_W-1:0]     s_axis_tkeep_i,
-  input  logic [KT_USER_W-1:0]     s_axis_tuser_i,
-  input  logic                     s_axis_tlast_i,
-  input  logic                     s_axis_tvalid_i,
-  output logic                     s_axis_tready_o,
+  input  logic [KT_DATA_W-1:0] s_axis_tdata_i,
+  input  logic [KT_KEEP_W-1:0] s_axis_tkeep_i,
+  input  logic [KT_USER_W-1:0] s_axis_tuser_i,
+  input  logic                 s_axis_tlast_i,
+  input  logic                 s_axis_tvalid_i,
+  output logic                 s_axis_tready_o,
 
   // Packet stream out
-  output logic [KT_DATA_W-1:0]     m_pkt_tdata_o,
-  output logic [KT_KEEP_W-1:0]     m_pkt_tkeep_o,
-  output logic [KT_USER_W-1:0]     m_pkt_tuser_o,
-  output logic                     m_pkt_tlast_o,
-  output logic                     m_pkt_tvalid_o,
-  input  logic                     m_pkt_tready_i,
+  output logic [KT_DATA_W-1:0] m_pkt_tdata_o,
+  output logic [KT_KEEP_W-1:0] m_pkt_tkeep_o,
+  output logic [KT_USER_W-1:0] m_pkt_tuser_o,
+  output logic                 m_pkt_tlast_o,
+  output logic                 m_pkt_tvalid_o,
+  input  logic                 m_pkt_tready_i,
 
   // Verdicts
-  output logic [KT_VRD_W-1:0]      m_vrd_tdata_o,
-  output logic                     m_vrd_tvalid_o,
-  input  logic                     m_vrd_tready_i,
+  output logic [KT_VRD_W-1:0] m_vrd_tdata_o,
+  output logic                m_vrd_tvalid_o,
+  input  logic                m_vrd_tready_i,
 
   // Feature export
-  output logic [KT_EXP_W-1:0]      m_exp_tdata_o,
-  output logic                     m_exp_tvalid_o,
-  input  logic                     m_exp_tready_i,
+  output logic [KT_EXP_W-1:0] m_exp_tdata_o,
+  output logic                m_exp_tvalid_o,
+  input  logic                m_exp_tready_i,
 
   // APB4
   input  logic [KT_APB_ADDR_W-1:0] paddr_i,
@@ -40,8 +40,8 @@ module kt_top
   input  logic                     penable_i,
   input  logic                     pwrite_i,
   input  logic [KT_APB_DATA_W-1:0] pwdata_i,
-  input  logic [3:0]               pstrb_i,
-  input  logic [2:0]               pprot_i,
+  input  logic [              3:0] pstrb_i,
+  input  logic [              2:0] pprot_i,
   output logic [KT_APB_DATA_W-1:0] prdata_o,
   output logic                     pready_o,
   output logic                     pslverr_o
@@ -63,46 +63,46 @@ module kt_top
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  kt_cfg_t                     cfg;
-  logic [KT_TIME_W-1:0]        age_timeout;
-  logic [KT_TIME_W-1:0]        age_interval;
-  logic                        flush_start;
-  logic                        flush_busy;
-  logic                        init_done;
+  kt_cfg_t                   cfg;
+  logic     [ KT_TIME_W-1:0] age_timeout;
+  logic     [ KT_TIME_W-1:0] age_interval;
+  logic                      flush_start;
+  logic                      flush_busy;
+  logic                      init_done;
 
-  logic                        meta_push;
-  kt_meta_t                    meta_push_data;
-  logic                        meta_valid;
-  kt_meta_t                    meta_head;
-  logic                        meta_pop;
-  logic [MetaLevelW-1:0]       meta_level;
-  logic                        parser_busy;
+  logic                      meta_push;
+  kt_meta_t                  meta_push_data;
+  logic                      meta_valid;
+  kt_meta_t                  meta_head;
+  logic                      meta_pop;
+  logic     [MetaLevelW-1:0] meta_level;
+  logic                      parser_busy;
 
-  logic [KT_TIME_W-1:0]        now_d, now_q;
-  kt_alu_op_t                  alu_op;
-  kt_stats_t                   alu_stats;
-  kt_alu_res_t                 alu_res;
-  kt_ent_req_t                 ent_req;
-  kt_ent_res_t                 ent_res;
-  kt_tree_in_t                 tree_in;
-  logic                        vrd_push;
-  kt_verdict_t                 vrd_push_data;
-  logic                        exp_push;
-  kt_export_t                  exp_push_data;
-  logic                        vrd_credit;
-  logic                        exp_credit;
-  logic [KT_OCC_W-1:0]         occupancy;
-  logic                        pipe_idle;
+  logic [KT_TIME_W-1:0] now_d, now_q;
+  kt_alu_op_t                      alu_op;
+  kt_stats_t                       alu_stats;
+  kt_alu_res_t                     alu_res;
+  kt_ent_req_t                     ent_req;
+  kt_ent_res_t                     ent_res;
+  kt_tree_in_t                     tree_in;
+  logic                            vrd_push;
+  kt_verdict_t                     vrd_push_data;
+  logic                            exp_push;
+  kt_export_t                      exp_push_data;
+  logic                            vrd_credit;
+  logic                            exp_credit;
+  logic        [     KT_OCC_W-1:0] occupancy;
+  logic                            pipe_idle;
 
-  logic                        node_we;
-  logic                        node_bank;
-  logic [KT_NODE_IDX_W-1:0]    node_idx;
-  kt_node_t                    node_wdata;
-  logic                        node_rbank;
-  logic [KT_NODE_IDX_W-1:0]    node_ridx;
-  kt_node_t                    node_rdata;
+  logic                            node_we;
+  logic                            node_bank;
+  logic        [KT_NODE_IDX_W-1:0] node_idx;
+  kt_node_t                        node_wdata;
+  logic                            node_rbank;
+  logic        [KT_NODE_IDX_W-1:0] node_ridx;
+  kt_node_t                        node_rdata;
 
-  kt_evt_t                     evt_parser, evt_pipe, evt_vrd, evt_exp, evt_all;
+  kt_evt_t evt_parser, evt_pipe, evt_vrd, evt_exp, evt_all;
 
   // ---------------------------------------------------------------------------
   // TIME BASE
@@ -172,10 +172,10 @@ module kt_top
   end
 
   kt_entropy u_entropy (
-    .clk_i(clk_i),
+    .clk_i (clk_i),
     .rst_ni(rst_n),
-    .req_i(ent_req),
-    .res_o(ent_res)
+    .req_i (ent_req),
+    .res_o (ent_res)
   );
 
   // ---------------------------------------------------------------------------
@@ -300,9 +300,13 @@ module kt_top
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `KT_ASSERT(vrd_hold, m_vrd_tvalid_o && !m_vrd_tready_i |=> m_vrd_tvalid_o && $stable(m_vrd_tdata_o), clk_i, rst_n)
-  `KT_ASSERT(exp_hold, m_exp_tvalid_o && !m_exp_tready_i |=> m_exp_tvalid_o && $stable(m_exp_tdata_o), clk_i, rst_n)
-  `KT_ASSERT(pkt_hold, m_pkt_tvalid_o && !m_pkt_tready_i |=> m_pkt_tvalid_o && $stable(m_pkt_tdata_o), clk_i, rst_n)
-  `KT_ASSERT_KNOWN(ready_known, {s_axis_tready_o, pready_o, m_vrd_tvalid_o, m_exp_tvalid_o, m_pkt_tvalid_o}, clk_i, rst_n)
+  `KT_ASSERT(vrd_hold, m_vrd_tvalid_o && !m_vrd_tready_i |=> m_vrd_tvalid_o && $stable
+                       (m_vrd_tdata_o), clk_i, rst_n)
+  `KT_ASSERT(exp_hold, m_exp_tvalid_o && !m_exp_tready_i |=> m_exp_tvalid_o && $stable
+                       (m_exp_tdata_o), clk_i, rst_n)
+  `KT_ASSERT(pkt_hold, m_pkt_tvalid_o && !m_pkt_tready_i |=> m_pkt_tvalid_o && $stable
+                       (m_pkt_tdata_o), clk_i, rst_n)
+  `KT_ASSERT_KNOWN(ready_known, {s_axis_tready_o, pready_o, m_vrd_tvalid_o, m_exp_tvalid_o,
+                                 m_pkt_tvalid_o}, clk_i, rst_n)
 
 endmodule

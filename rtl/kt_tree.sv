@@ -4,22 +4,22 @@
 module kt_tree
   import kt_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Packets
-    input  kt_tree_in_t in_i,
-    output logic        vrd_valid_o,
-    output kt_verdict_t vrd_o,
+  // Packets
+  input  kt_tree_in_t in_i,
+  output logic        vrd_valid_o,
+  output kt_verdict_t vrd_o,
 
-    // Node programming
-    input  logic                         node_we_i,
-    input  logic                         node_bank_i,
-    input  logic     [KT_NODE_IDX_W-1:0] node_idx_i,
-    input  kt_node_t                     node_wdata_i,
-    input  logic                         node_rbank_i,
-    input  logic     [KT_NODE_IDX_W-1:0] node_ridx_i,
-    output kt_node_t                     node_rdata_o
+  // Node programming
+  input  logic                         node_we_i,
+  input  logic                         node_bank_i,
+  input  logic     [KT_NODE_IDX_W-1:0] node_idx_i,
+  input  kt_node_t                     node_wdata_i,
+  input  logic                         node_rbank_i,
+  input  logic     [KT_NODE_IDX_W-1:0] node_ridx_i,
+  output kt_node_t                     node_rdata_o
 );
 
   localparam int unsigned Levels = KT_TREE_LEVELS;
@@ -95,25 +95,25 @@ module kt_tree
     kt_tree_stage #(
         .Level(l)
     ) u_stage (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (node_we_i && wlevel == (LevelW + 1)'(l)),
-        .wbank_i(node_bank_i),
-        .wpos_i (wpos),
-        .wdata_i(node_wdata_i),
-        .rbank_i(node_rbank_i),
-        .rpos_i (rpos),
-        .rdata_o(rdata[l]),
-        .valid_i(valid[l]),
-        .done_i (done[l]),
-        .pos_i  (pos[l]),
-        .feat_i (feat[l]),
-        .vrd_i  (vrd[l]),
-        .valid_o(valid[l+1]),
-        .done_o (done[l+1]),
-        .pos_o  (pos[l+1]),
-        .feat_o (feat[l+1]),
-        .vrd_o  (vrd[l+1])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (node_we_i && wlevel == (LevelW + 1)'(l)),
+      .wbank_i(node_bank_i),
+      .wpos_i (wpos),
+      .wdata_i(node_wdata_i),
+      .rbank_i(node_rbank_i),
+      .rpos_i (rpos),
+      .rdata_o(rdata[l]),
+      .valid_i(valid[l]),
+      .done_i (done[l]),
+      .pos_i  (pos[l]),
+      .feat_i (feat[l]),
+      .vrd_i  (vrd[l]),
+      .valid_o(valid[l+1]),
+      .done_o (done[l+1]),
+      .pos_o  (pos[l+1]),
+      .feat_o (feat[l+1]),
+      .vrd_o  (vrd[l+1])
     );
   end
 

@@ -4,35 +4,35 @@
 module kt_tree_stage
   import kt_pkg::*;
 #(
-    parameter  int unsigned Level = 0,
-    localparam int unsigned PosW  = KT_TREE_LEVELS - 1,   // node position in its level
-    localparam int unsigned FeatW = int'(FEAT_FLAGS) + 1  // features a node can select
+  parameter  int unsigned Level = 0,
+  localparam int unsigned PosW  = KT_TREE_LEVELS - 1,   // node position in its level
+  localparam int unsigned FeatW = int'(FEAT_FLAGS) + 1  // features a node can select
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // Node write and read-back
-    input  logic                we_i,
-    input  logic                wbank_i,
-    input  logic     [PosW-1:0] wpos_i,
-    input  kt_node_t            wdata_i,
-    input  logic                rbank_i,
-    input  logic     [PosW-1:0] rpos_i,
-    output kt_node_t            rdata_o,
+  // Node write and read-back
+  input  logic                we_i,
+  input  logic                wbank_i,
+  input  logic     [PosW-1:0] wpos_i,
+  input  kt_node_t            wdata_i,
+  input  logic                rbank_i,
+  input  logic     [PosW-1:0] rpos_i,
+  output kt_node_t            rdata_o,
 
-    // Packet in
-    input logic                                     valid_i,
-    input logic                                     done_i,
-    input logic        [ PosW-1:0]                  pos_i,
-    input logic        [FeatW-1:0][KT_SAMPLE_W-1:0] feat_i,
-    input kt_verdict_t                              vrd_i,
+  // Packet in
+  input logic                                     valid_i,
+  input logic                                     done_i,
+  input logic        [ PosW-1:0]                  pos_i,
+  input logic        [FeatW-1:0][KT_SAMPLE_W-1:0] feat_i,
+  input kt_verdict_t                              vrd_i,
 
-    // Packet out, one cycle later
-    output logic                                     valid_o,
-    output logic                                     done_o,
-    output logic        [ PosW-1:0]                  pos_o,
-    output logic        [FeatW-1:0][KT_SAMPLE_W-1:0] feat_o,
-    output kt_verdict_t                              vrd_o
+  // Packet out, one cycle later
+  output logic                                     valid_o,
+  output logic                                     done_o,
+  output logic        [ PosW-1:0]                  pos_o,
+  output logic        [FeatW-1:0][KT_SAMPLE_W-1:0] feat_o,
+  output kt_verdict_t                              vrd_o
 );
 
   localparam int unsigned SelW = (Level > 0) ? Level : 1;

@@ -151,8 +151,8 @@ module kt_update_pipe
   logic                   flush_done_q;
 
   kt_flow_scanner #(
-    .Sets(Sets),
-    .Ways(Ways)
+      .Sets(Sets),
+      .Ways(Ways)
   ) u_scanner (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -338,8 +338,8 @@ module kt_update_pipe
   end
 
   kt_flow_table #(
-    .Sets(Sets),
-    .Ways(Ways)
+      .Sets(Sets),
+      .Ways(Ways)
   ) u_table (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -4,15 +4,15 @@
 module kt_verdict
   import kt_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       push_i,
-    input  kt_verdict_t                data_i,
-    output logic        [KT_VRD_W-1:0] m_vrd_tdata_o,
-    output logic                       m_vrd_tvalid_o,
-    input  logic                       m_vrd_tready_i,
-    output logic                       credit_o,
-    output kt_evt_t                    evt_o
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic                       push_i,
+  input  kt_verdict_t                data_i,
+  output logic        [KT_VRD_W-1:0] m_vrd_tdata_o,
+  output logic                       m_vrd_tvalid_o,
+  input  logic                       m_vrd_tready_i,
+  output logic                       credit_o,
+  output kt_evt_t                    evt_o
 );
 
   localparam int unsigned LevelW = $clog2(KT_VRD_DEPTH + 1);
@@ -27,15 +27,15 @@ module kt_verdict
       .Width(KT_VRD_W),
       .Depth(KT_VRD_DEPTH)
   ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push_i),
-      .data_i (data_i),
-      .full_o (full),
-      .pop_i  (pop),
-      .valid_o(m_vrd_tvalid_o),
-      .data_o (head),
-      .level_o(level)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (push_i),
+    .data_i (data_i),
+    .full_o (full),
+    .pop_i  (pop),
+    .valid_o(m_vrd_tvalid_o),
+    .data_o (head),
+    .level_o(level)
   );
 
   assign pop           = m_vrd_tvalid_o && m_vrd_tready_i;
