@@ -10,18 +10,31 @@ include $(ROOT)/tools/synth.mk
 TOP_F := $(ROOT)/rtl/kt_top.f
 VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
 
-.PHONY: all lint lint-compile test elab model mutants ci coverage formal
+.PHONY: all lint lint-compile format format-check test elab model mutants ci coverage formal
 all: lint test elab
 
 # ---------------------------------------------------------------------------
 # LINT: both shipped builds (RAM on flops for simulation, RAM on macros)
 # ---------------------------------------------------------------------------
-lint:
+lint: format-check
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_top
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
 	$(SLANG) -q --top kt_top -f $(TOP_F)
 	$(SLANG) -q --top kt_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F)
+
+# Verible formatting of the hand-written RTL (the entropy table is generated)
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
+  --named_port_indentation=indent --formal_parameters_indentation=indent --column_limit=100
+FORMAT_FILES := $(filter-out %/kt_entropy_table.sv,$(wildcard $(ROOT)/rtl/*.sv))
+format:
+	$(VERIBLE_FORMAT) --inplace $(FORMAT_FLAGS) $(FORMAT_FILES)
+
+format-check:
+	@for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $(FORMAT_FLAGS) $$file > /dev/null || { echo "not formatted: $$file"; exit 1; }; \
+	done
 
 # Compile check only, for mutants
 lint-compile:
