@@ -160,7 +160,9 @@ def apply(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    matches = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
+    # Compare with spacing collapsed, so reformatting alone does not lose a line
+    squash = lambda text: re.sub(r"\s+", " ", text.strip())
+    matches = [i for i, l in enumerate(lines) if squash(l) == squash(row["old"])]
     if not matches:
         return False
     index = min(matches, key=lambda i: abs(i + 1 - int(row["line"])))
