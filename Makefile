@@ -53,6 +53,7 @@ UNIT_TESTS :=
 include $(wildcard $(ROOT)/dv/*/unit.mk)
 include $(ROOT)/dv/coverage.mk
 -include $(ROOT)/model/model.mk
+include $(ROOT)/tools/gate.mk
 
 test: $(UNIT_TESTS)
 
