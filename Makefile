@@ -6,6 +6,7 @@ export KT_ROOT := $(ROOT)
 
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/synth.mk
+include $(ROOT)/tools/pnr.mk
 
 TOP_F := $(ROOT)/rtl/kt_top.f
 VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
