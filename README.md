@@ -105,18 +105,26 @@ requirements.
 | Setup slack at 480 MHz, slow corner, after synthesis | 0 ps or more | +54 ps (layout estimate) | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines, 99.7 % of branches, every cover point hit | `make coverage` |
 | Mutants killed | 30 of 30 | 30 of 30 | `make mutants` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +149.6 ps (WC, kt_regs), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
+| Routed unit netlists equal to RTL | equal | 9 of 9 equal | `make pnr` |
+| Synthesized netlist, top-level tests | pass | `one_flow` and `smoke` pass against the model | `make gate-test` |
+| Netlist from X: control outputs known in and after reset | known | known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
 Synthesis at the ASAP7 slow corner (`make synth`) gives 84,285 um2 in all,
 of which 67,077 um2 are the 20 flow-table macros, and 25,965 flops.
 
 ## Known issues
 
-- Release sign-off has not been run. `make pnr` (whole-design layout at both
-  corners), the equivalence check of routed netlists, a top-level test on the
-  synthesized netlist and the reset check from X are not yet written. Trial
-  layouts of each unit alone routed with positive setup and hold slack during
-  development, but they are not a make target and the whole design was not
-  laid out.
+- `make pnr` lays out each unit of `kt_top` alone (the design is above
+  40,000 cells), from one configuration (`syn/config.mk`) and one SDC
+  (`syn/kt_top.sdc`), with generic port budgets in place of the real
+  neighbours. The top-level glue and the paths between units are timed only
+  by `make synth`, before layout. The two-flop reset synchronizer is too small
+  for the power grid and is not laid out. DRC is the router's own count; no
+  separate DRC or LVS deck was run.
+- The equivalence check of the parser accepts any value where synthesis
+  found a constant X in the parser's reference, which points at an
+  out-of-range select in the parser RTL not yet found.
 - Before buffering and sizing, synthesis times the worst paths at -110 ps in
   the feature ALU's multiplier stage (a 16x16 multiply alone in its stage),
   -35 ps in the tree's level-7 node write and -14 ps in the register unit.
