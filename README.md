@@ -78,11 +78,14 @@ the team simulator, with assertions on), `make elab` (the design read as
 synthesis reads it, refusing latches, loops and undriven or multiply driven
 nets) and `make mutants` (the deliberate one-line faults of units whose tests
 pass). The top-level tests install scapy into a virtual environment under the
-build folder. `make test-pcap` also needs tshark.
+build folder. `make test-pcap` also needs tshark, which `.ci/run` installs.
 
-Other targets: `make test-targets` (throughput and latency figures),
-`make accuracy` (statistics error), `make entropy-error`, `make model`
-(Murphi, outside CI), `make formal`, `make coverage`, `make synth`.
+CI also runs `make coverage` (line, branch and cover-point coverage with
+Verilator). Other targets, outside CI: `make test-targets` (throughput and
+latency figures), `make accuracy` (statistics error), `make entropy-error`,
+`make test-pcap` (tshark and NumPy cross-checks), `make model` (Murphi),
+`make synth`, `make pnr`, `make gate-test` and `make gate-reset-x`. The tool
+behind each step is named in `tools/README.rst`.
 
 ## Measured results
 
