@@ -72,20 +72,21 @@ The test command, run by CI:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on both shipped builds),
-`make test` (unit testbenches, the model self-test and the top-level tests on
-the team simulator, with assertions on), `make elab` (the design read as
-synthesis reads it, refusing latches, loops and undriven or multiply driven
-nets) and `make mutants` (the deliberate one-line faults of units whose tests
-pass). The top-level tests install scapy into a virtual environment under the
-build folder. `make test-pcap` also needs tshark, which `.ci/run` installs.
+It runs `make lint` (Verible formatting, then Verilator `-Wall` and slang on
+both shipped builds), `make test` (unit testbenches, the model self-test and
+the top-level tests on the team simulator, with assertions on), `make elab`
+(the design read as synthesis reads it, refusing latches, loops and undriven
+or multiply driven nets), `make coverage` (line, branch and cover-point
+coverage with Verilator) and `make mutants` (the 30 deliberate one-line
+faults). The top-level tests install scapy into a virtual environment under
+the build folder.
 
-CI also runs `make coverage` (line, branch and cover-point coverage with
-Verilator). Other targets, outside CI: `make test-targets` (throughput and
-latency figures), `make accuracy` (statistics error), `make entropy-error`,
-`make test-pcap` (tshark and NumPy cross-checks), `make model` (Murphi),
-`make synth`, `make pnr`, `make gate-test` and `make gate-reset-x`. The tool
-behind each step is named in `tools/README.rst`.
+Other targets, outside CI: `make test-targets` (throughput and latency
+figures), `make accuracy` (statistics error), `make entropy-error`,
+`make test-pcap` (tshark and NumPy cross-checks; `.ci/run` installs tshark),
+`make model` (Murphi), `make synth`, `make pnr`, `make gate-test` and
+`make gate-reset-x`. The tool behind each step is named in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -131,8 +132,9 @@ of which 67,077 um2 are the 20 flow-table macros, and 25,965 flops.
 - Before buffering and sizing, synthesis times the worst paths at -110 ps in
   the feature ALU's multiplier stage (a 16x16 multiply alone in its stage),
   -35 ps in the tree's level-7 node write and -14 ps in the register unit.
-  The layout estimate after repair is +54 ps, and each unit closed alone in a
-  trial layout, so these are a margin risk, not a measured failure.
+  The layout estimate after repair is +54 ps, and every unit closes with
+  positive slack in `make pnr`, so these are a margin risk, not a measured
+  failure.
 - After the 4,096-packet horizon of the accuracy target, with k = 12, an IAT
   mean below one time unit can drift up to 4.6 % from double precision,
   because the mean increment is truncated. Within the horizon the worst error
