@@ -219,9 +219,10 @@ module kt_flow_table
 
   `KT_ASSERT_ALWAYS(one_way_per_flow, !(view_live_q && dup_tag))
   `KT_ASSERT_ALWAYS(no_read_with_write, !(rd_i && wr_i))
-  `KT_ASSERT_ALWAYS(one_hit, !(view_live_q && !scan_q) || $onehot0(hit_vec))
-  `KT_ASSERT_ALWAYS(one_oldest, !view_live_q || $onehot(oldest_vec))
+  `KT_ASSERT_ALWAYS(one_hit, !(view_live_q && !scan_q) || ((hit_vec & (hit_vec - 1'b1)) == '0))
+  `KT_ASSERT_ALWAYS(one_oldest,
+                    !view_live_q || (oldest_vec != '0 && (oldest_vec & (oldest_vec - 1'b1)) == '0))
   `KT_ASSERT_KNOWN(ctrl_known, {rd_i, wr_i})
-  `KT_ASSERT_KNOWN(result_known, {hit_o, evict_o, way_o}, clk_i, rst_ni && view_live_q)
+  `KT_ASSERT(result_known, view_live_q |-> !$isunknown({hit_o, evict_o, way_o}))
 
 endmodule
