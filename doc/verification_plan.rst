@@ -269,10 +269,12 @@ next to a serial shadow of the flow table, with an abstract ALU. It states
 five properties: ordering of writebacks, exclusive ownership (a flow in at
 most one way, and the table equal to the serial state), forwarding of the
 newest older op, nothing lost or duplicated in the export and verdict
-records, and progress of a waiting packet or scanner request. The ``bmc``
-task runs to depth 30 and the ``prove`` task uses induction of depth 4. The
-properties use the assertion macros, so outside the prover they are
-concurrent SVA that the simulator runs.
+records, and progress of a waiting packet or scanner request. ``make formal``
+proves them all unbounded, by k-induction, and runs cover tasks that show the
+environment reaches the interesting cases. ``formal/kt_pipe_sva.sv`` states
+the same properties as concurrent SVA, which ``make test-formal-sva`` runs in
+the simulator on random legal traffic. The formal note (Formal proofs) gives
+the depth, run times, environment and what is not proved.
 
 ``model/kt_update_pipe.m`` is a Murphi model of the same pipeline, cycle by
 cycle, with one set, two ways and three flows, in two configurations (full
@@ -435,38 +437,27 @@ most of it in the Verilator builds.
      - Lines
      - Branches
    * - ``kt_entropy.sv``
-     - 151 of 156 (96.8 %)
-     - 36 of 41 (87.8 %)
-   * - ``kt_recip.sv``
-     - 116 of 118 (98.3 %)
-     - 78 of 80 (97.5 %)
-   * - the other 18 files
+     - 155 of 160 (96.9 %)
+     - 34 of 39 (87.2 %)
+   * - the other 19 files
      - 100 %
      - 100 %
    * - Total
-     - 2,398 of 2,405 (99.7 %)
-     - 1,560 of 1,567 (99.6 %)
+     - 2,465 of 2,470 (99.8 %)
+     - 1,580 of 1,585 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the two
 waived above.
 
-The seven lines and seven branches left are arms that run but that Verilator
-does not count. In ``term_of``, for example, the function ran 22,979,412
-times and its ``else`` arm 13,284,889 times, yet the ``return`` arm shows no
-count. It places no counter in an arm whose only statement is a
-``return``, so the case items of ``series_term`` in ``kt_entropy`` (lines 108
-to 112) and the ``if (!term.on) return`` arms of ``term_of`` and
-``newton_term`` in ``kt_recip`` never count. The entropy unit testbench runs
-every n, and the ALU unit testbench every reciprocal seed, some of which have
-an absent term. Writing these functions with a result variable would let
-them count.
+The five lines and five branches left are arms that run but that Verilator
+does not count. It places no counter in a case item whose only statement is
+a ``return``, so the case items of ``series_term`` in ``kt_entropy`` never
+count, although the entropy unit testbench runs every n and so every item.
+Writing the function with a result variable would let them count.
 
 Not yet covered
 ===============
 
-* The pipe unit testbench has its own C++ main, which does not write
-  Verilator coverage, so ``make coverage`` leaves it out. The update
-  pipeline, flow table and scanner are measured by the top-level tests alone.
 * Expression and toggle coverage are not measured, and there are no
   covergroups, because Verilator's ``get_coverage()`` returns 0. Crosses such
   as forwarding distance by phase are therefore not measured.
@@ -474,6 +465,4 @@ Not yet covered
   same tests without them.
 * Coverage is measured at one seed. Other seeds run in ``make test-top`` but
   are not merged.
-* ``make formal`` and ``make model`` have no recipe in the Makefile yet, and
-  the mutant table has not been drawn, so none of them has been run as part
-  of this plan.
+* ``make model`` runs outside CI.
