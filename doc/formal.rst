@@ -1,0 +1,275 @@
+=============
+Formal proofs
+=============
+
+We prove the update pipeline with SymbiYosys at four sets and two ways. The
+design under proof is ``kt_update_pipe`` with everything below it (flow table,
+scanner and the flop model of the RAM wrapper), built with ``Sets = 4`` and
+``Ways = 2``. Every property is proved unbounded by k-induction. Only the
+reachability checks and the fault runs below are bounded.
+
+``make formal`` runs every task of ``formal/kt_pipe.sby`` and fails on a
+failed, undecided or broken task. ``make test-formal-sva`` runs the same
+properties as concurrent assertions in the simulator on random legal traffic,
+and ``make test-formal-sva-vl`` does the same in Verilator.
+
+Harness
+=======
+
+``formal/kt_pipe_formal.sv`` instantiates the pipeline and drives its inputs
+freely within the environment rules below. It holds three models of its own.
+
+* A serial shadow of the table. Each op is applied whole in its issue cycle,
+  in issue order, by the rules of the Operations section of the interface
+  specification: a hit, the lowest invalid way, or the way with the largest
+  idle time (ties to the lowest way), aging with a strictly greater idle time,
+  flush of any valid entry. The outcome of each op (way, hit, eviction, the
+  entry it started from, the entry it writes, its forwarding source) is kept
+  in a record that travels beside the op through its 16 cycles.
+* An abstract feature ALU (``formal/kt_pipe_formal_alu.sv``). Each op gets a
+  version number (its issue count modulo 64). An insert or update writes its
+  own version into the statistics, a pass keeps the version it started from,
+  and all other statistics bits are zero. The ALU keeps the request contract
+  of the real one: it takes the op at c3, answers 12 cycles later, and takes
+  the state it starts from out of its own result history when ``fwd`` is
+  ``d`` (the result 3d cycles back), or from ``stats_i`` when ``fwd`` is 0.
+  A wrong forwarding source therefore shows as a wrong version in the
+  writeback, the export and the verdict.
+* Credit bookkeeping for the verdict and export queues, which are not part of
+  the design under proof. A record handed out counts as queued until its
+  credit comes back.
+
+Environment
+-----------
+
+These are the only assumptions. In simulation they are assertions, so every
+simulated trace is also a trace of the proof.
+
+==================  ===========================================================
+Input               Rule
+==================  ===========================================================
+``rst_ni``          low in the first cycle, free afterwards (a reset may come in
+                    any cycle)
+``meta_i``          free, except that the head carries the next sequence number
+                    and a tag below 4, so that flows collide in a set
+``meta_valid_i``    free
+``ent_res_i``       valid exactly 12 cycles after each packet issue; value and
+                    flags free
+``vrd_credit_i``,   a pulse only while a record handed out earlier is still
+``exp_credit_i``    queued
+``flush_i``,        free in every cycle (``now_i`` need not increase)
+``now_i``,
+``age_interval_i``
+``age_timeout_i``   any value, held from the first cycle after a reset
+==================  ===========================================================
+
+Arrival times, counts and sequence numbers keep their full widths.
+
+Properties
+==========
+
+Each property is written twice. ``formal/kt_pipe_formal.sv`` has the form
+that the prover takes, a boolean per cycle under ``KT_ASSERT_ALWAYS``
+(an immediate assertion on the clock under ``KT_FORMAL``).
+``formal/kt_pipe_sva.sv`` has the concurrent form with ``|->`` and ``##``,
+bound into the harness for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - #
+     - Assertions
+     - Statement
+   * - 1
+     - ``issue_in_phase0``, ``wb_when_due``, ``wb_not_phase0``,
+       ``wb_target``, ``wb_data``, ``no_write_on_read``, ``sweep_until_init``
+     - Ops issue in phase 0 after the sweep. The table is written after the
+       sweep only by writebacks, exactly 16 cycles (``KT_WB_CYCLE``) after
+       the op issued, so in issue order and one per slot, never in phase 0
+       and never while a RAM is read. Each writes its own (set, way) with the
+       entry of the serial model.
+   * - 2
+     - ``ram_one_way``, ``one_way``, ``view_one_way``, ``shadow_one_way``,
+       ``table_serial``, ``view_valid_serial``, ``view_entry_serial``
+     - No tag is valid in two ways of a set: in the RAM, in every state
+       between the RAM and the serial state (RAM plus the writes in flight,
+       oldest first), and in the bypassed view at c2. The RAM with the writes
+       in flight applied equals the serial state, and the view of each op
+       equals the serial state it was issued into.
+   * - 3
+     - ``alu_fwd``, ``alu_kind_serial``, ``alu_count``, ``alu_sample``,
+       ``prior_serial``
+     - ``alu_op_o.fwd`` names the newest older op in flight that writes the
+       chosen way with a valid entry, and is 0 when the RAM holds the newest
+       state. The state the ALU starts from at c15 has the version of the
+       serial state, and the kind, count, length and IAT sample match it.
+   * - 4
+     - ``verdict_once``, ``verdict_seq``, ``verdict_flow``,
+       ``verdict_flags``, ``verdict_features``, ``export_once``,
+       ``export_record``, ``occupancy_exact``, ``vrd_credit_sum``,
+       ``exp_credit_sum``
+     - Exactly one tree input per packet op, at c16, for that packet and
+       nothing else. An export exactly when an op displaces, ages or flushes
+       a valid entry, at most one per op, carrying the victim's newest state,
+       its count and last arrival, the op time and next sequence number.
+       ``occupancy_o`` counts the valid entries of the RAM. Every credit is
+       free, held by an op in flight or held by a queued record.
+   * - 5
+     - ``wb_when_due``, ``pkt_issue_bound``, ``scan_issue_bound``,
+       ``vrd_credit_max``, ``exp_credit_max``
+     - An op writes back exactly 16 cycles after issue. A packet at the head
+       with both credits free issues in that slot or, when the slot is owed
+       to the scanner, in the next one. A pending scanner request issues
+       within 64 slots that have an export credit free (slots without one
+       neither count nor end the wait). Credits never exceed the queue depths.
+
+The assertions of the design's own modules that survive ``KT_FORMAL`` are
+proved with them.
+
+Reachability
+------------
+
+Five ``reach_*`` tasks show that the environment admits the cases the
+properties are about: a hit forwarded from the op one slot older, a packet
+whose victim is in flight, a flush of an entry in flight, an aged entry, and a
+lookup with both ways of its set in flight. Each task asserts that its case
+never happens and expects that assertion to fail, so the task passes only with
+a trace that reaches the case. The lemmas are left out of these tasks, which
+are bounded searches from reset.
+
+Results
+=======
+
+Run times are wall times of ``make formal`` with two jobs on the development
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``prove``
+     - smtbmc, Bitwuzla
+     - k-induction, 2
+     - pass, unbounded
+     - 3.5 min
+   * - ``reach_hit``, ``reach_flush``, ``reach_aged``
+     - ABC ``bmc3``
+     - 24
+     - reached in cycle 14
+     - 15 s each
+   * - ``reach_set``
+     - ABC ``bmc3``
+     - 24
+     - reached in cycle 16
+     - 15 s
+   * - ``reach_victim``
+     - ABC ``bmc3``
+     - 24
+     - reached in cycle 17
+     - 15 s
+
+The whole job takes about 4 minutes. The induction needs depth 2 only because
+the clocked assertions of ``KT_ASSERT_ALWAYS`` are checked one clock late.
+Yices closes the same induction in more than twice the time. ABC's PDR did
+not converge within 7 minutes, and bounded checks from reset of the full
+property set slow down past about 16 cycles, before the first writeback, so
+neither is used for the proof.
+
+Inductive strengthening
+-----------------------
+
+The properties alone are not inductive, because the pipeline holds state that
+they do not mention. The harness therefore also asserts, as lemmas proved
+with everything else, that the design's slot records, bypassed view, RAM read
+data, ALU request and writeback registers match the records of the serial
+model at each phase of the slot, that the abstract ALU's pipeline and result
+history hold the versions of the ops in flight, and that the scanner's count
+of packet slots bounds the waits of property 5. ``KT_PIPE_NO_HELPERS`` leaves
+these lemmas out for bounded runs.
+
+Simulation
+==========
+
+``formal/tb_pipe_sva.sv`` drives the harness with random legal traffic in
+epochs that change the packet rate, the share of keyed packets, the credit
+return rates, flushes, aging and resets, including stretches at line rate with
+the outputs drained. It runs 40,000 cycles per seed, on seeds ``SEED``, 2 and
+3. The immediate forms and the concurrent forms are checked in every cycle,
+the environment rules are assertions, and the testbench fails if a run never
+forwards to a hit, never evicts or flushes an entry in flight, never ages an
+entry or never gives the scanner its forced slot.
+
+The concurrent form of the scanner bound is weaker than the proved one: its
+window of 64 slots also ends at a slot without a free export credit.
+
+Faults caught
+=============
+
+To show that the properties can fail, each key property was run once on a
+copy of the RTL with one deliberate fault. Each run is a bounded check from
+reset with ABC ``bmc3`` (Bitwuzla for the three credit and packet faults),
+with the lemmas left out, only the target properties kept and the data
+narrowed to one set and one-bit times. The scanner fault runs with a packet at
+every slot and the outputs drained. The copies live outside the repository.
+The same faults were run in the simulator against the concurrent forms
+(``tb_pipe_sva``, seed 1), and every one fails there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Fault
+     - Change
+     - First failure (cycle from reset)
+   * - writeback every cycle
+     - ``wb_we_q <= res_rec.wr``, without ``retire``
+     - ``wb_when_due`` (22)
+   * - bypass on the other way
+     - ``slot_q[d].way != WayW'(w)`` in the overlay
+     - ``view_one_way`` (16), ``ram_one_way`` (28)
+   * - oldest op as forwarding source
+     - overlay loop from the oldest slot to the newest
+     - ``alu_fwd`` (17)
+   * - statistics of the wrong way
+     - ``way_stats_o = view_stats_q[hit_way]``
+     - ``prior_serial`` (44)
+   * - export credit returned twice
+     - ``exp_ret = look_en``
+     - ``exp_credit_sum`` (14)
+   * - export for every op
+     - ``exp_push_q <= retire``
+     - ``export_once`` (24)
+   * - scanner always owed
+     - ``owed_o = req_o``
+     - ``pkt_issue_bound`` (12)
+   * - scanner never owed
+     - ``run_q > RunW'(KT_FORCE_SCAN)`` in ``owed_o``
+     - ``scan_issue_bound`` (198)
+   * - export credits off by one
+     - reset value ``KT_EXP_DEPTH + 1``
+     - ``exp_credit_max`` (2)
+
+What is not proved
+==================
+
+* Other sizes. The proof holds at four sets and two ways. The full size runs
+  in simulation (``make test-pipe``, ``make test-top``).
+* The statistics. The ALU is abstract and its 12-cycle contract is assumed.
+  The entropy unit, the tree, the verdict and export queues and the registers
+  are outside the harness, and the queues are reduced to their credits.
+* Tags above two bits. The design compares all 24 bits, and the harness keeps
+  the upper bits zero.
+* A change of ``AGE_TIMEOUT`` while aging ops are in flight.
+* The scanner's walk: the order of the pairs, that a flush visits every pair
+  once, ``flush_busy_o``, the aging interval and the sweep's coverage beyond
+  the four sets. The harness takes each scanner op as the scanner issues it
+  and checks only what the op does.
+* ``idle_o``, ``evt_o`` and the verdict fields that the pipeline copies from
+  the metadata record without deciding anything (ports, protocol, the no-L4,
+  parse-error and bank flags).
+* The RAM macros (``KT_MACROS``). The proof uses the flop model.
