@@ -52,6 +52,7 @@ elab:
 # ---------------------------------------------------------------------------
 UNIT_TESTS :=
 include $(wildcard $(ROOT)/dv/*/unit.mk)
+include $(ROOT)/formal/formal.mk
 include $(ROOT)/dv/coverage.mk
 -include $(ROOT)/model/model.mk
 include $(ROOT)/tools/gate.mk
@@ -75,4 +76,5 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) coverage
+	$(MAKE) formal
 	$(MAKE) mutants
