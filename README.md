@@ -77,8 +77,8 @@ both shipped builds), `make test` (unit testbenches, the model self-test and
 the top-level tests on the team simulator, with assertions on), `make elab`
 (the design read as synthesis reads it, refusing latches, loops and undriven
 or multiply driven nets), `make coverage` (line, branch and cover-point
-coverage with Verilator) and `make mutants` (the 30 deliberate one-line
-faults). The top-level tests install scapy into a virtual environment under
+coverage with Verilator), `make formal` (SymbiYosys proofs of the update
+pipeline) and `make mutants` (the 30 deliberate one-line faults). The top-level tests install scapy into a virtual environment under
 the build folder.
 
 Other targets, outside CI: `make test-targets` (throughput and latency
@@ -109,6 +109,8 @@ requirements.
 | Setup slack at 480 MHz, slow corner, after synthesis | 0 ps or more | +54 ps (layout estimate) | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines, 99.7 % of branches, every cover point hit | `make coverage` |
 | Mutants killed | 30 of 30 | 30 of 30 | `make mutants` |
+| Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
+| Update pipeline model: serial state, one way per flow, order, progress | no error | no error in both configurations, 1.24 million states | `make model` |
 | Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +149.6 ps (WC, kt_regs), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
 | Routed unit netlists equal to RTL | equal | 9 of 9 equal | `make pnr` |
 | Synthesized netlist, top-level tests | pass | `one_flow` and `smoke` pass against the model | `make gate-test` |
