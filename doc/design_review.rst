@@ -32,8 +32,8 @@ First review
      - The in-flight table is indexed by age from issue. An entry lives until
        the youngest operation that read the RAM before its writeback has formed
        its export.
-     - ``four_flows_one_set``, ``two_flows_alternating``; ``make test-pipe``;
-       ``make model``
+     - ``four_flows_one_set``, ``two_flows_alternating``; ``make test-pipe``
+       (``gap5_*`` scenarios); ``make model``; ``make formal``
    * - 2
      - A flush or a miss on way 0 in the slot right after a hit on way 0. The
        evicting operation formed its export after the hit's entry had left the
@@ -41,7 +41,7 @@ First review
      - serious
      - Same lifetime rule. The victim's newest state is still in the table when
        the export is formed.
-     - ``evict_race``
+     - ``evict_race``; ``make test-pipe`` (``gap1_*`` scenarios)
    * - 3
      - Two exact-phase operations in adjacent slots. An 8-cycle ALU placed a
        feature's three products at cycles 1, 4 and 6, so one multiplier got two
@@ -59,7 +59,8 @@ First review
      - serious
      - Every scanner operation visits one (set, way) pair, and a walk covers
        all 8,192 pairs in order without revisiting.
-     - ``flush_under_traffic``, ``aging_timeout_zero``
+     - ``flush_under_traffic``, ``aging_timeout_zero``,
+       ``flush_export_backpressure``
    * - 5
      - Two-beat frames every two cycles, or the packets right after a long
        verdict stall with a full 32-entry record queue. Each queued record adds
