@@ -28,13 +28,14 @@ std::set<unsigned> flows_of(Env &env, size_t first, size_t count) {
 }
 
 // One flush under traffic: returns its duration in cycles
-uint64_t flush_while_feeding(Env &env, const std::vector<Frame> &frames, unsigned warmup) {
+uint64_t flush_while_feeding(Env &env, const std::vector<Frame> &frames, unsigned warmup,
+                             uint64_t bound = kFlushBound) {
   feed(env, frames, [&] { return env.packets_accepted() >= warmup; }, 200000);
   const uint64_t start = env.cycle();
   if (env.write(kCmd, kCmdFlush)) env.error("flush command got PSLVERR");
   env.expect(env.write(kCmd, kCmdFlush), "a second flush while FLUSH_BUSY must get PSLVERR");
   uint64_t polls = 0;
-  feed(env, frames, [&] { return (++polls % 8) == 0 && !(env.status() & kFlushBusy); }, kFlushBound);
+  feed(env, frames, [&] { return (++polls % 8) == 0 && !(env.status() & kFlushBusy); }, bound);
   return env.cycle() - start;
 }
 
@@ -331,15 +332,10 @@ TB_TEST(flows, flush_export_backpressure) {
   aging_off(env);
   const std::vector<Frame> frames = env.pcap("random_new_flows");
   env.set_pacing(Pacing::back_to_back);
-  feed(env, frames, [&] { return env.packets_accepted() >= 64; }, 100000);
-
   env.ready_exp(Ready::random(0.25));
-  const uint64_t first_cycle = env.cycle();
-  if (env.write(kCmd, kCmdFlush)) env.error("flush command got PSLVERR");
   const uint64_t bound = uint64_t(kt::kPairs) * 64 * 4 * 11 / 10 + 4096;
-  uint64_t polls = 0;
-  feed(env, frames, [&] { return (++polls % 16) == 0 && !(env.status() & kFlushBusy); }, bound);
-  env.figure("flush_cycles_export_quarter_rate", double(env.cycle() - first_cycle), "cycles");
+  const uint64_t cycles = flush_while_feeding(env, frames, 64, bound);
+  env.figure("flush_cycles_export_quarter_rate", double(cycles), "cycles");
 
   env.ready_exp(Ready::always());
   env.clear_source();
