@@ -650,3 +650,8 @@ Mpps against the 148.8 Mpps of 64-byte frames at 100 Gb/s, so such traffic is
 never stalled at the input, whatever its flows. With all outputs ready, every
 verdict leaves within 64 cycles of the cycle its packet's first beat was
 accepted.
+
+Policer and pacing engine
+=========================
+
+.. include:: policer.rst

@@ -1,0 +1,77 @@
+The engine is built from six units under ``kt_pol_top``, with its types in
+``kt_pol_pkg``. The units meet at the interfaces below, and every handshake is
+valid and ready or a single-cycle strobe. The slot grid, the table and the
+bypass follow the update pipeline of ``kt_top``.
+
+Units
+-----
+
+===============  ==============================================================
+Unit             Job
+===============  ==============================================================
+kt_pol_join      packet pass-through through ``kt_rx_parser`` (key, set, tag),
+                 first-beat time, frame length, the 32-entry record queue,
+                 first-beat hold
+kt_pol_rate      verdict acceptance, class-map and profile snapshot, L x T on
+                 one 16x16 multiplier
+kt_pol_pipe      issue on the 3-cycle grid, lookup, bypass, metering, shared
+                 pairs, scrubber, reset sweep, time steps
+kt_pol_table     4 ways x 4,096 sets on 24 macros of 2,048 x 39 through
+                 ``kt_ram_sp``
+kt_pol_out       extended-verdict queue with issue credits
+kt_pol_regs      APB4 completer, class map, profiles, counters, status
+===============  ==============================================================
+
+Join to rate and pipe
+---------------------
+
+==================  =====  ==========  ==============================================
+Signal              Dir    Type        Meaning
+==================  =====  ==========  ==============================================
+rec_valid_o         out    logic       a record is at the head of the queue
+rec_o               out    kp_rec_t    the head record
+rec_pop_i           in     logic       the rate unit takes the head record
+oldest_valid_o      out    logic       a frame is accepted and its record not popped
+oldest_now_o        out    TAT         first-beat time of the oldest such frame
+empty_o             out    logic       no frame in progress and no record queued
+hold_first_i        in     logic       accept no further first beat on ``s_pkt``
+cfg_i               in     kp_cfg_t    key and port mode
+==================  =====  ==========  ==============================================
+
+Rate to pipe
+------------
+
+==================  =====  ==========  ==============================================
+Signal              Dir    Type        Meaning
+==================  =====  ==========  ==============================================
+op_valid_o          out    logic       an op waits at issue
+op_o                out    kp_op_t     the op, with its snapshot and increments
+op_ready_i          in     logic       the pipe issues the op this cycle
+held_valid_o        out    logic       an op is in the rate unit or at issue
+held_now_o          out    TAT         its first-beat time
+hold_i              in     logic       accept no verdict (sweep)
+class_map_i         in     16 entries  from the registers
+profiles_i          in     16 entries  from the registers, committed values
+==================  =====  ==========  ==============================================
+
+The rate unit pops a record in the cycle it accepts the record's verdict.
+``s_vrd_tready_o`` is ``rec_valid && room && !hold``, never a function of
+``s_vrd_tvalid_i``.
+
+Pipe, table and output
+----------------------
+
+The pipe reads all four ways of a set in phase 0 of a slot and writes back in
+phase 1 or 2, never in phase 0. The table gives the words one cycle after the
+read. The output queue grants a credit per packet op at issue and takes the
+result later. ``credit_o`` is high while a free entry is not reserved.
+
+The pipe also takes ``oldest_*`` and ``held_*`` to form ``t_ref``, the largest
+tolerance from the registers, ``empty_o`` of the join for the time-step drain,
+and drives ``hold_first_i`` of the join and ``hold_i`` of the rate unit.
+
+Events
+------
+
+Every unit drives its own fields of ``kp_evt_t`` and leaves the rest zero, and
+the top ORs them into the registers' counter inputs.
