@@ -90,6 +90,9 @@ package kt_pol_pkg;
     logic [KP_PROF_W-1:0] a_prof;
   } kp_class_t;
 
+  typedef kp_class_t [KP_CLASSES-1:0] kp_class_map_t;
+  typedef kp_profile_t [KP_PROFILES-1:0] kp_profile_set_t;
+
   // Key and port mode, sampled at the first beat
   typedef struct packed {
     logic port_mode;
