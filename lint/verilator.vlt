@@ -10,3 +10,6 @@ lint_off -file "*/syn/fakeram7_2048x39_bb.v"
 // Macro tiles pad the word to a multiple of 39 bits. The pad bits of the read
 // data are not used.
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/kt_ram_sp.sv" -match "*rdata_pad*"
+// kt_top keys on the 11-bit set inside meta_o and leaves the parser's
+// full-width set open.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*meta_set_o*"

@@ -3,10 +3,11 @@ module kt_rx_crc
   import kt_pkg::*;
 #(
   parameter int unsigned KeyBytes = 38,
+  parameter int unsigned SetW = KT_SET_W,
   localparam int unsigned KeyW = 8 * KeyBytes
 ) (
   input  logic [KeyBytes-1:0][7:0] key_i,  // key_i[0] is hashed first
-  output logic [KT_SET_W-1:0]      set_o,
+  output logic [    SetW-1:0]      set_o,
   output logic [KT_TAG_W-1:0]      tag_o
 );
 
@@ -58,7 +59,7 @@ module kt_rx_crc
   assign key_bits = key_i;
 
   always_comb begin
-    for (int j = 0; j < KT_SET_W; j++) begin
+    for (int j = 0; j < SetW; j++) begin
       set_o[j] = ^(key_bits & IeeeRows[j]) ^ IeeeOffset[j];
     end
     for (int j = 0; j < KT_TAG_W; j++) begin

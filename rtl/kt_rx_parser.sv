@@ -4,6 +4,8 @@
 module kt_rx_parser
   import kt_pkg::*;
 #(
+  parameter int unsigned SetW = KT_SET_W,  // width of meta_set_o
+  parameter int unsigned AdmitDepth = KT_ADMIT_D,  // packets accepted and not yet pushed
   localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1)
 ) (
   input logic                       clk_i,
@@ -32,6 +34,7 @@ module kt_rx_parser
   input  logic     [MetaLevelW-1:0] meta_level_i,
   output logic                      meta_push_o,
   output kt_meta_t                  meta_o,
+  output logic     [      SetW-1:0] meta_set_o,    // set index of meta_o at full width
 
   output logic    busy_o,
   output kt_evt_t evt_o
@@ -42,8 +45,8 @@ module kt_rx_parser
   localparam int unsigned PosW = 8;  // byte position within the parsed head
   localparam int unsigned FrameLenW = 9;
   localparam int unsigned KeepCntW = $clog2(KT_KEEP_W + 1);
-  localparam int unsigned BuildW = $clog2(KT_ADMIT_D + 1);
-  localparam int unsigned AdmitW = MetaLevelW + 1;
+  localparam int unsigned BuildW = $clog2(AdmitDepth + 1);
+  localparam int unsigned AdmitW = ((BuildW > MetaLevelW) ? BuildW : MetaLevelW) + 1;
   localparam int unsigned IpLenW = KT_SAMPLE_W + 1;  // signed
   localparam int unsigned SliceW = KT_USER_W + 1 + KT_KEEP_W + KT_DATA_W;
   localparam int unsigned KeyBytes = 38;
@@ -197,7 +200,7 @@ module kt_rx_parser
   pkt_info_t                info_new;
 
   assign admit_sum = AdmitW'(meta_level_i) + AdmitW'(building_q);
-  assign admit_ok = enable_i && (admit_sum < AdmitW'(KT_ADMIT_D));
+  assign admit_ok = enable_i && (admit_sum < AdmitW'(AdmitDepth));
   assign s_axis_tready_o = active_q && slice_ready && (mid_q || admit_ok);
   assign accept = s_axis_tvalid_i && s_axis_tready_o;
   assign first_accept = accept && !mid_q;
@@ -639,7 +642,7 @@ module kt_rx_parser
   logic [ PortBytes-1:0][7:0] ports_out;
   logic [AddrBytes-1:0][7:0] src_addr, dst_addr;
   logic [KeyBytes-1:0][7:0] key;
-  logic [KT_SET_W-1:0]      key_set;
+  logic [    SetW-1:0]      key_set;
   logic [KT_TAG_W-1:0]      key_tag;
   logic [KT_WIN_W-1:0]      payload_out;
 
@@ -680,7 +683,8 @@ module kt_rx_parser
   end
 
   kt_rx_crc #(
-      .KeyBytes(KeyBytes)
+      .KeyBytes(KeyBytes),
+      .SetW    (SetW)
   ) u_crc (
     .key_i(key),
     .set_o(key_set),
@@ -703,7 +707,7 @@ module kt_rx_parser
     meta_o.keyed      = keyed;
     meta_o.no_l4      = no_l4;
     meta_o.parse_err  = rec_q.parse_err;
-    meta_o.set        = keyed ? key_set : '0;
+    meta_o.set        = keyed ? key_set[KT_SET_W-1:0] : '0;
     meta_o.tag        = keyed ? key_tag : '0;
     meta_o.proto      = proto_out;
     meta_o.sport      = {ports_out[0], ports_out[1]};
@@ -721,6 +725,7 @@ module kt_rx_parser
   end
 
   assign meta_push_o = push_q;
+  assign meta_set_o  = keyed ? key_set : '0;
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -744,8 +749,8 @@ module kt_rx_parser
   assign in_beat = {s_axis_tuser_i, s_axis_tlast_i, s_axis_tkeep_i, s_axis_tdata_i};
 
   `KT_ASSERT(in_hold, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i && $stable(in_beat))
-  `KT_ASSERT(admit_rule, first_accept |-> enable_i && (admit_sum < AdmitW'(KT_ADMIT_D)))
-  `KT_ASSERT_ALWAYS(admit_bound, admit_sum <= AdmitW'(KT_ADMIT_D))
+  `KT_ASSERT(admit_rule, first_accept |-> enable_i && (admit_sum < AdmitW'(AdmitDepth)))
+  `KT_ASSERT_ALWAYS(admit_bound, admit_sum <= AdmitW'(AdmitDepth))
   `KT_ASSERT(push_room, meta_push_o |-> (meta_level_i < MetaLevelW'(KT_META_DEPTH)))
   `KT_ASSERT(push_owned, meta_push_o |-> (building_q != '0))
   `KT_ASSERT(one_record, l4_valid_q && l4_q.beat.first |-> rec_done_q)

@@ -143,6 +143,7 @@ module kt_top
     .meta_level_i   (meta_level),
     .meta_push_o    (meta_push),
     .meta_o         (meta_push_data),
+    .meta_set_o     (),
     .busy_o         (parser_busy),
     .evt_o          (evt_parser)
   );
