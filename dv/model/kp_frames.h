@@ -1,0 +1,32 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace kp {
+
+// Flow of synthetic test traffic
+struct FlowId {
+  uint32_t source = 0x0A000001;
+  uint32_t destination = 0x0A000002;
+  uint16_t sport = 1024;
+  uint16_t dport = 80;
+  uint8_t protocol = 17;  // 6 or 17 get an L4 header
+};
+
+// Ethernet, IPv4 and UDP or TCP headers, padded with a byte pattern to `length`
+std::vector<uint8_t> ipv4_frame(const FlowId &flow, unsigned length);
+// Same flow carried over IPv6, which the engine keys only with KEY_V6
+std::vector<uint8_t> ipv6_frame(const FlowId &flow, unsigned length);
+// Ethertype 0x88B5, never keyed
+std::vector<uint8_t> non_ip_frame(unsigned length, uint8_t fill = 0);
+
+// Engine set and tag of an IPv4 flow under CTRL 0
+uint16_t flow_set(const FlowId &flow);
+uint32_t flow_tag(const FlowId &flow);
+
+// `count` IPv4 flows whose engine set is `set`, distinct tags, found by
+// varying the source port from `first_port`
+std::vector<FlowId> flows_in_set(uint16_t set, unsigned count, uint16_t first_port = 1);
+
+}  // namespace kp

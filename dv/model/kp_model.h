@@ -1,0 +1,245 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace kp {
+
+// GEOMETRY
+constexpr unsigned kSets = 4096;
+constexpr unsigned kWays = 4;
+constexpr unsigned kClasses = 16;
+constexpr unsigned kProfiles = 16;
+constexpr unsigned kMaxLength = 16383;
+constexpr unsigned kTatShift = 6;  // TAT units of 1/64 ns
+
+// REGISTER OFFSETS
+enum Register : uint16_t {
+  kRegId = 0x000,
+  kRegCtrl = 0x004,
+  kRegStatus = 0x008,
+  kRegMaxTol = 0x00C,
+  kRegClass = 0x040,
+  kRegProfT = 0x080,
+  kRegProfTol = 0x084,
+  kRegPktsGreen = 0x100,
+  kRegPktsYellow = 0x104,
+  kRegPktsRed = 0x108,
+  kRegBytesGreen = 0x10C,
+  kRegBytesYellow = 0x110,
+  kRegBytesRed = 0x114,
+  kRegDropRed = 0x118,
+  kRegDropPace = 0x11C,
+  kRegShared = 0x120,
+  kRegUnmetered = 0x124,
+  kRegNotKeyed = 0x128,
+  kRegInStalls = 0x12C,
+  kRegScrubInv = 0x130,
+  kRegTimeSteps = 0x134,
+  kRegLenSat = 0x138,
+  kRegPvdOut = 0x13C,
+};
+
+constexpr uint32_t kIdValue = 0x4B500100;
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusStepBusy = 1u << 1;
+constexpr uint64_t kStepForwardLimit = uint64_t(1) << 29;
+constexpr unsigned kMaxTolSettle = 16;
+
+// ENCODINGS
+struct ClassEntry {
+  unsigned a_prof = 0;
+  bool a_en = false;
+  unsigned b_prof = 0;
+  bool b_en = false;
+  bool b_pacer = false;
+  bool red_drop = false;
+
+  uint32_t word() const;
+  static ClassEntry from_word(uint32_t word);
+};
+
+// Byte time word: MAN in bits 15:0, EXP in bits 20:16
+uint32_t byte_time(unsigned mantissa, unsigned exponent);
+// Increment of a frame of `length` bytes in TAT units, ties rounded up
+uint64_t increment(unsigned length, uint32_t byte_time_word);
+// False when 16383 * T + tolerance reaches 2^32 ns
+bool profile_in_range(uint32_t byte_time_word, uint32_t tolerance);
+
+enum class Colour : uint8_t { green = 0, yellow = 1, red = 2 };
+enum class Cause : uint8_t { none = 0, red = 1, pace = 2 };
+
+// EXTENDED VERDICT
+struct Extended {
+  uint64_t verdict = 0;
+  Colour colour = Colour::green;
+  bool drop = false;
+  Cause cause = Cause::none;
+  bool a_applied = false;
+  bool b_applied = false;
+  bool pacer = false;
+  bool shared = false;
+  bool not_keyed = false;
+  bool length_saturated = false;
+  uint32_t delay = 0;
+  unsigned length = 0;
+
+  std::array<uint64_t, 2> pack() const;
+  static Extended unpack(const std::array<uint64_t, 2> &words);
+  std::string text() const;
+};
+
+// Frame as the engine sees it at its last beat
+struct Record {
+  uint64_t id = 0;
+  unsigned length = 0;
+  bool saturated = false;
+  bool keyed = false;
+  uint16_t set = 0;
+  uint32_t tag = 0;
+  uint64_t now = 0;    // TAT units, not wrapped
+  uint64_t epoch = 0;  // time steps seen before the first beat
+};
+
+// Length, key, set and tag of one frame. `bytes` holds the frame up to its
+// last kept lane, so its size is the unsaturated length.
+Record make_record(const std::vector<uint8_t> &bytes, uint8_t tuser, uint32_t ctrl,
+                   uint64_t time_ns);
+
+// TAT units of a first-beat time. Values are kept unwrapped, so a difference
+// is the signed 46-bit difference of the hardware while both lie in range.
+inline uint64_t tat_units(uint64_t time_ns) { return time_ns << kTatShift; }
+
+struct Profile {
+  uint32_t byte_time = 0;
+  uint32_t tolerance = 0;
+};
+
+struct Context {
+  bool valid = false;
+  uint32_t tag = 0;
+  uint64_t tat_a = 0;
+  uint64_t tat_b = 0;
+};
+
+// Metering inputs fixed at verdict acceptance
+struct Snapshot {
+  ClassEntry entry;
+  Profile a;
+  Profile b;
+};
+
+struct ApbAnswer {
+  uint32_t data = 0;
+  uint32_t mask = 0xFFFFFFFF;  // bits of data that are known
+  bool slverr = false;
+};
+
+enum Counter : unsigned {
+  kPktsGreen,
+  kPktsYellow,
+  kPktsRed,
+  kBytesGreen,
+  kBytesYellow,
+  kBytesRed,
+  kDropRed,
+  kDropPace,
+  kShared,
+  kUnmetered,
+  kNotKeyed,
+  kInStalls,
+  kScrubInv,
+  kTimeSteps,
+  kLenSat,
+  kPvdOut,
+  kCounters
+};
+
+// TRANSACTION MODEL
+//
+// Calls follow the cycle order of the ports. Within one cycle the harness
+// reports first beats and verdict acceptances before the APB access that
+// completes in that cycle, so both see the registers from before the access.
+class Engine {
+ public:
+  Engine() { reset(); }
+
+  void reset();
+
+  // s_pkt
+  void first_beat(uint64_t time_ns);
+  // Last beat: frame bytes up to the last kept lane and the first beat's TUSER
+  void last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser);
+  // s_vrd: meters the oldest complete record. Empty when none is waiting.
+  std::optional<Extended> verdict(uint64_t data);
+
+  // A time step seen at time_ns_i: frames whose first beat came before or
+  // in this cycle are metered on the old table, later ones on a cleared one.
+  void time_step();
+
+  // APB, at the cycle its access phase completes
+  ApbAnswer apb_read(uint16_t addr, uint64_t cycle, bool counters_settled);
+  bool apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle);
+
+  // Counts only the harness can see
+  void add_in_stall() { ++counters_[kInStalls]; }
+  void add_pvd_out() { ++counters_[kPvdOut]; }
+
+  // Serial metering of one record, public for the self-test
+  Extended meter(const Record &record, uint64_t verdict_data, const Snapshot &snapshot);
+  Snapshot snapshot(uint64_t verdict_data) const;
+
+  // State
+  uint64_t counter(Counter which) const { return counters_[which]; }
+  uint64_t contexts_started() const { return contexts_started_; }
+  const Context &way(unsigned set, unsigned way) const { return table_[set * kWays + way]; }
+  const Context &pair(unsigned cls) const { return shared_[cls]; }
+  const Profile &profile(unsigned index) const { return profiles_[index]; }
+  const ClassEntry &class_entry(unsigned cls) const { return classes_[cls]; }
+  uint32_t ctrl() const { return ctrl_; }
+  size_t records_waiting() const { return records_.size(); }
+  bool frame_open() const { return open_.has_value(); }
+  uint32_t max_tolerance() const;
+  uint64_t packets() const { return next_id_; }
+
+  static bool mapped(uint16_t addr);
+  static bool read_only(uint16_t addr);
+
+ private:
+  struct Open {
+    uint64_t time_ns = 0;
+    uint32_t ctrl = 0;
+    uint64_t epoch = 0;
+  };
+
+  void clear_table();
+  Context *lookup(const Record &record, bool &shared, bool &fresh);
+
+  // registers
+  uint32_t ctrl_ = 0;
+  std::array<ClassEntry, kClasses> classes_{};
+  std::array<Profile, kProfiles> profiles_{};
+  std::array<uint32_t, kProfiles> shadow_{};
+  uint64_t commit_cycle_ = 0;
+  uint32_t max_tol_before_ = 0;
+  bool committed_ = false;
+
+  // packets
+  std::optional<Open> open_;
+  std::deque<Record> records_;
+  uint64_t next_id_ = 0;
+  uint64_t epoch_ = 0;        // time steps seen at the ports
+  uint64_t table_epoch_ = 0;  // time steps applied to the table
+
+  // state
+  std::vector<Context> table_;
+  std::array<Context, kClasses> shared_{};
+  std::array<uint64_t, kCounters> counters_{};
+  uint64_t contexts_started_ = 0;
+};
+
+}  // namespace kp
