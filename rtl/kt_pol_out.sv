@@ -1,0 +1,133 @@
+// Extended-verdict queue in front of the m_pvd stream, with issue credits.
+`include "kt_assert.svh"
+
+module kt_pol_out
+  import kt_pkg::*;
+  import kt_pol_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Credits and results from the pipe
+  output logic    credit_o,
+  input  logic    reserve_i,
+  input  logic    push_i,
+  input  kp_pvd_t pvd_i,
+
+  // Extended verdicts
+  output logic [KP_PVD_W-1:0] m_pvd_tdata_o,
+  output logic                m_pvd_tvalid_o,
+  input  logic                m_pvd_tready_i,
+
+  output kp_evt_t evt_o
+);
+
+  // Credits bound the entries to KP_OUT_DEPTH over the FIFO and the output
+  // register together. The FIFO keeps the full depth, because a depth that is
+  // not a power of two makes its level check constant.
+  localparam int unsigned FifoDepth = KP_OUT_DEPTH;
+  localparam int unsigned FifoLevelW = $clog2(FifoDepth + 1);
+  localparam int unsigned CountW = $clog2(KP_OUT_DEPTH + 1);
+
+  logic    [    CountW-1:0] reserved_q;  // credits granted and not yet pushed
+  logic    [    CountW-1:0] held;
+  logic                     out_valid_q;
+  kp_pvd_t                  out_q;
+  logic                     fire;
+  logic                     out_free;
+  logic                     fifo_push;
+  logic                     fifo_pop;
+  logic                     fifo_valid;
+  logic                     fifo_full;
+  kp_pvd_t                  fifo_head;
+  logic    [FifoLevelW-1:0] fifo_level;
+
+  assign fire     = out_valid_q && m_pvd_tready_i;
+  assign out_free = !out_valid_q || fire;
+
+  // ---------------------------------------------------------------------------
+  // CREDITS
+  // ---------------------------------------------------------------------------
+  assign held     = CountW'(fifo_level) + CountW'(out_valid_q);
+  assign credit_o = (held + reserved_q) < CountW'(KP_OUT_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      case ({
+        reserve_i, push_i
+      })
+        2'b10:   reserved_q <= reserved_q + 1'b1;
+        2'b01:   reserved_q <= reserved_q - 1'b1;
+        default: reserved_q <= reserved_q;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // QUEUE
+  // ---------------------------------------------------------------------------
+  // A result that finds the FIFO empty and the output register free goes
+  // straight to the register, to save a cycle of latency.
+  assign fifo_push = push_i && (fifo_valid || !out_free);
+  assign fifo_pop  = fifo_valid && out_free;
+
+  kt_fifo #(
+      .Width($bits(kp_pvd_t)),
+      .Depth(FifoDepth)
+  ) u_fifo (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (fifo_push),
+    .data_i (pvd_i),
+    .full_o (fifo_full),
+    .pop_i  (fifo_pop),
+    .valid_o(fifo_valid),
+    .data_o (fifo_head),
+    .level_o(fifo_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= fifo_valid || push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free && (fifo_valid || push_i)) begin
+      out_q <= fifo_valid ? fifo_head : pvd_i;
+    end
+  end
+
+  assign m_pvd_tvalid_o = out_valid_q;
+  assign m_pvd_tdata_o  = out_q;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    evt_o         = '0;
+    evt_o.pvd_out = fire;
+    evt_o.colour  = fire ? out_q.result.colour : KP_GREEN;
+    evt_o.len     = fire ? out_q.len : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `KT_ASSERT(reserve_with_credit, reserve_i |-> credit_o)
+  `KT_ASSERT(push_reserved, push_i |-> (reserved_q != '0))
+  `KT_ASSERT(fifo_room, fifo_push |-> !fifo_full)
+  `KT_ASSERT_ALWAYS(count_bound, (held + reserved_q) <= CountW'(KP_OUT_DEPTH))
+  `KT_ASSERT(push_reserved_zero, push_i |-> (pvd_i.rsvd == '0))
+  `KT_ASSERT(push_known, push_i |-> !$isunknown(pvd_i))
+  `KT_ASSERT(pvd_hold, m_pvd_tvalid_o && !m_pvd_tready_i |=> m_pvd_tvalid_o && $stable
+                       (m_pvd_tdata_o))
+  `KT_ASSERT_KNOWN(valid_known, {m_pvd_tvalid_o, credit_o})
+  `KT_ASSERT(valid_low_in_reset, !rst_ni && !$past(rst_ni) |-> !m_pvd_tvalid_o, clk_i, 1'b1)
+  `KT_COVER(queue_full, !credit_o && !m_pvd_tready_i)
+
+endmodule
