@@ -9,6 +9,7 @@ include $(ROOT)/tools/synth.mk
 include $(ROOT)/tools/pnr.mk
 
 TOP_F := $(ROOT)/rtl/kt_top.f
+POL_TOP_F := $(ROOT)/rtl/kt_pol_top.f
 VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
 
 .PHONY: all lint lint-compile format format-check test elab model mutants ci coverage formal
@@ -23,6 +24,16 @@ lint: format-check
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
 	$(SLANG) -q --top kt_top -f $(TOP_F)
 	$(SLANG) -q --top kt_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F)
+
+# The policer and pacing engine, kt_pol_top, in the same two builds. Kept out
+# of lint until every unit of the engine is in.
+.PHONY: lint-pol
+lint-pol:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(POL_TOP_F) --top-module kt_pol_top
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
+	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F) --top-module kt_pol_top
+	$(SLANG) -q --top kt_pol_top -f $(POL_TOP_F)
+	$(SLANG) -q --top kt_pol_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F)
 
 # Verible formatting of the hand-written RTL (the entropy table is generated)
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -46,6 +57,10 @@ lint-compile:
 # ---------------------------------------------------------------------------
 elab:
 	$(ELAB_CMD) --top kt_top -f $(TOP_F)
+
+.PHONY: elab-pol
+elab-pol:
+	$(ELAB_CMD) --top kt_pol_top -f $(POL_TOP_F)
 
 # ---------------------------------------------------------------------------
 # TESTS: each dv/<unit>/unit.mk appends its phony target to UNIT_TESTS
