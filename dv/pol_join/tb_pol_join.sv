@@ -101,6 +101,7 @@ module tb_pol_join;
   int unsigned beat_idx;
   bit mid;
   int unsigned since_reset;
+  bit in_reset;
 
   // Expectations
   rec_ref_t open_q[$];  // accepted, record not popped
@@ -125,10 +126,14 @@ module tb_pol_join;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      if (s_tready !== 1'b0) report.fail("s_pkt_tready high in reset");
+      // From the second edge in reset, because flops start unknown until an
+      // edge when the simulation begins in reset
+      if (in_reset) begin
+        if (s_tready !== 1'b0) report.fail("s_pkt_tready high in reset");
+        if (m_tvalid !== 1'b0) report.fail("m_pkt_tvalid high in reset");
+        if (rec_valid !== 1'b0) report.fail("record valid in reset");
+      end
       forget_unpushed();
-      if (m_tvalid !== 1'b0) report.fail("m_pkt_tvalid high in reset");
-      if (rec_valid !== 1'b0) report.fail("record valid in reset");
       cur_frame = null;
       cur_rec = null;
       mid = 0;
@@ -143,6 +148,7 @@ module tb_pol_join;
     end else begin
       step();
     end
+    in_reset = !rst_n;
     time_ns <= time_ns + 64'(rng_bus.range(
         1, 3
     )) + (rng_bus.chance(
@@ -456,6 +462,7 @@ module tb_pol_join;
     rng_bus = new(seed ^ 64'h5A5A_0F0F);
     ref_parser = new();
     cycle = 0;
+    in_reset = 0;
     pop_stop = 0;
     clear_totals();
     {records_done, beats_done, frames_started, latency_max} = '0;
