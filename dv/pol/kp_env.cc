@@ -1,0 +1,716 @@
+#include "kp_env.h"
+
+#include <cmath>
+#include <cstdio>
+
+#include "Vkp_tb_chain.h"
+#include "kt_model.h"
+#include "verilated.h"
+
+namespace kp_tb {
+
+namespace {
+
+constexpr double kWireBitsPerCycle = 100e9 / 480e6;
+constexpr unsigned kWireOverheadBytes = 24;  // preamble, start, gap and FCS
+constexpr uint64_t kStepLimit = uint64_t(1) << 29;
+constexpr unsigned kSettleCycles = 8;
+
+uint64_t hash_name(const std::string &name) {
+  uint64_t hash = 1469598103934665603ull;
+  for (char c : name) hash = (hash ^ uint8_t(c)) * 1099511628211ull;
+  return hash;
+}
+
+double wire_cycles(const Frame &frame) {
+  const size_t bytes = std::max<size_t>(frame.bytes.size(), 60) + kWireOverheadBytes;
+  return double(bytes * 8) / kWireBitsPerCycle;
+}
+
+unsigned kept_lanes(uint32_t keep) {
+  unsigned lanes = 0;
+  while (lanes < 32 && ((keep >> lanes) & 1)) ++lanes;
+  return lanes;
+}
+
+}  // namespace
+
+std::vector<TestCase> &registry() {
+  static std::vector<TestCase> tests;
+  return tests;
+}
+
+// SOURCE
+void Source::clear() {
+  queue_.clear();
+  active_ = false;
+  presenting_ = false;
+  beat_ = 0;
+}
+
+void Source::set_pacing(Pacing pacing, double mean_gap, uint64_t cycle) {
+  pacing_ = pacing;
+  mean_gap_ = mean_gap;
+  next_start_ = double(cycle);
+}
+
+bool Source::offer(uint64_t cycle, std::mt19937_64 &rng, Beat &beat) {
+  if (presenting_) {
+    beat = current_;
+    return true;
+  }
+  if (active_) {
+    if (beat_gap_ > 0 && std::uniform_real_distribution<double>(0, 1)(rng) < beat_gap_) return false;
+  } else {
+    if (queue_.empty()) {
+      next_start_ = std::max(next_start_, double(cycle));
+      return false;
+    }
+    if (cycle < hold_until_) return false;
+    if (pacing_ == Pacing::random_gaps && mean_gap_ > 0) {
+      if (!gap_drawn_) {
+        gap_until_ = cycle + uint64_t(std::exponential_distribution<double>(1.0 / mean_gap_)(rng));
+        gap_drawn_ = true;
+      }
+      if (cycle < gap_until_) return false;
+      gap_drawn_ = false;
+    }
+    if (pacing_ == Pacing::line_rate) {
+      if (double(cycle) + 1e-9 < next_start_) return false;
+      next_start_ += wire_cycles(queue_.front());
+    }
+    frame_ = std::move(queue_.front());
+    queue_.pop_front();
+    active_ = true;
+    beat_ = 0;
+  }
+
+  // Lanes past the end of the frame carry junk, which m_pkt must pass unchanged
+  const size_t base = size_t(beat_) * 32;
+  for (unsigned word = 0; word < 8; ++word) {
+    uint32_t value = 0;
+    for (unsigned lane = 0; lane < 4; ++lane) {
+      const size_t index = base + word * 4 + lane;
+      const uint8_t byte = index < frame_.bytes.size() ? frame_.bytes[index] : uint8_t(rng());
+      value |= uint32_t(byte) << (8 * lane);
+    }
+    current_.data[word] = value;
+  }
+  current_.keep = tb::legal_keep(frame_, beat_);
+  current_.user = beat_ == 0 ? frame_.port : uint8_t(rng() & 3);
+  current_.last = beat_ + 1 == frame_.beats();
+  presenting_ = true;
+  beat = current_;
+  return true;
+}
+
+bool Source::accepted() {
+  presenting_ = false;
+  const bool last = current_.last;
+  ++beat_;
+  if (last) active_ = false;
+  return last;
+}
+
+// APB PORT
+struct ApbPort {
+  enum class State { idle, setup, access } state = State::idle;
+  struct Op {
+    unsigned handle = 0;
+    bool write = false;
+    uint16_t addr = 0;
+    uint32_t data = 0;
+    uint8_t strb = 0xF;
+  };
+  std::deque<Op> queue;
+  Op op;
+  unsigned next_handle = 1;
+  std::vector<ApbResult> results{ApbResult{}};
+
+  unsigned post(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
+    const unsigned handle = next_handle++;
+    results.push_back({});
+    queue.push_back({handle, write, addr, data, strb});
+    return handle;
+  }
+  bool idle() const { return queue.empty() && state == State::idle; }
+  void abort(uint64_t cycle) {
+    if (state != State::idle) results[op.handle] = {0, true, cycle, true};
+    for (const Op &pending : queue) results[pending.handle] = {0, true, cycle, true};
+    queue.clear();
+    state = State::idle;
+  }
+};
+
+// CONSTRUCTION
+Env::Env(const Options &options)
+    : options_(options), rng_(options.seed * 0x9E3779B97F4A7C15ull ^ hash_name(options.test_name)) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(int(rng_() & 0x7FFFFFFF));
+  context_->fatalOnError(true);
+  dut_ = std::make_unique<Vkp_tb_chain>(context_.get(), "tb");
+  engine_apb_ = std::make_unique<ApbPort>();
+  top_apb_ = std::make_unique<ApbPort>();
+
+  context_->assertOn(false);
+  dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
+  assert_reset();
+  step(1);
+  context_->assertOn(true);
+  step(5);
+  release_reset();
+}
+
+Env::~Env() {
+  if (dut_) dut_->final();
+}
+
+// RESULT
+void Env::error(const char *format, ...) {
+  ++errors_;
+  if (errors_ > options_.error_limit) {
+    if (errors_ == options_.error_limit + 1) std::printf("ERROR further errors not printed\n");
+    return;
+  }
+  va_list args;
+  va_start(args, format);
+  std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_);
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+void Env::note(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf("note: ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+bool Env::expect(bool condition, const char *format, ...) {
+  if (condition) return true;
+  va_list args;
+  va_start(args, format);
+  char text[1024];
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  error("%s", text);
+  return false;
+}
+
+void Env::figure(const std::string &name, double value, const char *unit) {
+  std::printf("figure: %-40s %14.3f %s\n", name.c_str(), value, unit);
+}
+
+// CLOCK
+void Env::step(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    if (cycle_ >= watchdog_) throw Abort{"watchdog expired at cycle " + std::to_string(cycle_)};
+    drive();
+    dut_->eval();
+    sample();
+    context_->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk_i = 0;
+    ++cycle_;
+    ++figures_.cycles;
+  }
+}
+
+bool Env::wait_until(const std::function<bool()> &predicate, uint64_t timeout, const std::string &what) {
+  const uint64_t end = cycle_ + timeout;
+  while (!predicate()) {
+    if (cycle_ >= end) {
+      error("timed out after %llu cycles waiting for %s", (unsigned long long)timeout, what.c_str());
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+// RESET
+void Env::assert_reset() {
+  rst_n_ = false;
+  init_seen_ = false;
+  rx_.clear();
+  direct_.clear();
+  vrd_words_.clear();
+  vrd_valid_ = false;
+  engine_apb_->abort(cycle_);
+  top_apb_->abort(cycle_);
+  pkt_expected_.clear();
+  pvd_expected_.clear();
+  timing_.clear();
+  timing_base_ = 0;
+  in_frame_ = false;
+  last_pkt_valid_ = false;
+  last_pvd_valid_ = false;
+  time_prev_valid_ = false;
+}
+
+void Env::release_reset() {
+  rst_n_ = true;
+  release_cycle_ = cycle_;
+  direct_first_beats_ = 0;
+  vrd_offered_ = 0;
+  vrd_seen_ = 0;
+  last_seen_ = 0;
+  pvd_seen_ = 0;
+  model_.reset();
+}
+
+void Env::reset(unsigned low_cycles) {
+  assert_reset();
+  step(low_cycles);
+  release_reset();
+}
+
+void Env::start() {
+  if (!wait_until([this] { return (read(kp::kRegStatus) & kp::kStatusInitDone) != 0; }, 40000,
+                  "the engine's sweep after reset"))
+    throw Abort{"STATUS.INIT_DONE never rose"};
+  init_seen_ = true;
+  if (!wait_until([this] { return (top_read(0x01C) & 1) != 0; }, 40000, "kt_top's sweep after reset"))
+    throw Abort{"kt_top's sweep never ended"};
+}
+
+// TIME
+void Env::set_time_rate(double ns_per_cycle) {
+  time_base_ns_ = time_ns_;
+  time_base_cycle_ = cycle_;
+  time_rate_ = ns_per_cycle;
+}
+
+void Env::set_time(uint64_t time_ns) {
+  time_ns_ = time_ns;
+  time_base_ns_ = time_ns;
+  time_base_cycle_ = cycle_;
+}
+
+// TRAFFIC
+void Env::send(const Frame &frame, uint64_t verdict) {
+  if (chained_) {
+    rx_.push(frame);
+  } else {
+    direct_.push(frame);
+    vrd_words_.push_back(verdict);
+  }
+}
+
+void Env::send(const std::vector<Frame> &frames) {
+  for (const Frame &frame : frames) send(frame, 0);
+}
+
+bool Env::traffic_idle() const {
+  return rx_.idle() && direct_.idle() && vrd_words_.empty() && !vrd_valid_ && !in_frame_ &&
+         model_.records_waiting() == 0 && pvd_expected_.empty() && pkt_expected_.empty();
+}
+
+// APB
+unsigned Env::post(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
+  return engine_apb_->post(write, addr, data, strb);
+}
+bool Env::posted_done(unsigned handle) const { return engine_apb_->results[handle].done; }
+ApbResult Env::posted(unsigned handle) const { return engine_apb_->results[handle]; }
+bool Env::apb_idle() const { return engine_apb_->idle(); }
+
+uint32_t Env::read(uint16_t addr) {
+  const unsigned handle = post(false, addr);
+  wait_until([&] { return posted_done(handle); }, 2000, "an APB read");
+  return posted(handle).data;
+}
+
+bool Env::write(uint16_t addr, uint32_t data, uint8_t strb) {
+  const unsigned handle = post(true, addr, data, strb);
+  wait_until([&] { return posted_done(handle); }, 2000, "an APB write");
+  return posted(handle).slverr;
+}
+
+uint32_t Env::top_read(uint16_t addr) {
+  const unsigned handle = top_apb_->post(false, addr, 0, 0xF);
+  wait_until([&] { return top_apb_->results[handle].done; }, 2000, "a kt_top APB read");
+  return top_apb_->results[handle].data;
+}
+
+bool Env::top_write(uint16_t addr, uint32_t data) {
+  const unsigned handle = top_apb_->post(true, addr, data, 0xF);
+  wait_until([&] { return top_apb_->results[handle].done; }, 2000, "a kt_top APB write");
+  return top_apb_->results[handle].slverr;
+}
+
+void Env::set_profile(unsigned index, uint32_t byte_time, uint32_t tolerance) {
+  expect(!write(kp::kRegProfT + 8 * index, byte_time), "PROF_T[%u] write got PSLVERR", index);
+  expect(!write(kp::kRegProfTol + 8 * index, tolerance), "PROF_TOL[%u] write got PSLVERR", index);
+}
+
+void Env::set_class(unsigned cls, const kp::ClassEntry &entry) {
+  expect(!write(kp::kRegClass + 4 * cls, entry.word()), "CLASS[%u] write got PSLVERR", cls);
+}
+
+void Env::load_port_tree() {
+  // Levels 0 to 3 split the source port (feature 8) into 16 ranges, level 4 holds the leaves
+  for (unsigned index = 0; index < kt::kNodes; ++index) {
+    kt::Node node;
+    unsigned level = 0;
+    while ((2u << level) - 1 <= index) ++level;
+    const unsigned position = index - ((1u << level) - 1);
+    if (level < 4) {
+      node.fsel = 8;
+      node.thr = uint16_t((position << (16 - level)) + (1u << (15 - level)));
+    } else {
+      node.leaf = true;
+      node.thr = uint16_t(level == 4 ? position : 0);
+    }
+    expect(!top_write(uint16_t(0x400 + 4 * index), node.word()), "kt_top NODE write got PSLVERR");
+  }
+  expect(!top_write(0x018, 2), "kt_top COMMIT got PSLVERR");
+}
+
+// DRAIN
+void Env::drain(uint64_t timeout) {
+  if (!wait_until([this] { return traffic_idle(); }, timeout, "the extended verdicts to drain"))
+    throw Abort{"traffic did not drain: " + std::to_string(pvd_expected_.size()) + " extended verdicts and " +
+                std::to_string(model_.records_waiting()) + " records outstanding"};
+  step(kSettleCycles + 4);
+}
+
+void Env::check_counters() {
+  static const char *names[kp::kCounters] = {
+      "PKTS_GREEN", "PKTS_YELLOW", "PKTS_RED", "BYTES_GREEN", "BYTES_YELLOW", "BYTES_RED",
+      "DROP_RED",   "DROP_PACE",   "SHARED",   "UNMETERED",   "NOT_KEYED",    "IN_STALLS",
+      "SCRUB_INV",  "TIME_STEPS",  "LEN_SAT",  "PVD_OUT"};
+  if (!expect(traffic_idle(), "counters read with traffic in flight")) return;
+  step(kSettleCycles);
+  for (unsigned i = 0; i < kp::kCounters; ++i) {
+    const uint32_t value = read(uint16_t(kp::kRegPktsGreen + 4 * i));
+    if (i == kp::kScrubInv) {
+      expect(value <= model_.contexts_started(), "SCRUB_INV %u above the %llu contexts ever started", value,
+             (unsigned long long)model_.contexts_started());
+      note("SCRUB_INV %u of %llu contexts started", value, (unsigned long long)model_.contexts_started());
+    } else {
+      expect(value == uint32_t(model_.counter(kp::Counter(i))), "%s %u, model %llu", names[i], value,
+             (unsigned long long)model_.counter(kp::Counter(i)));
+    }
+  }
+}
+
+void Env::clear_figures() {
+  figures_ = {};
+}
+
+void Env::finish() {
+  if (rst_n_ && !in_reset()) {
+    std::printf("summary: %llu extended verdicts checked, %llu cycles\n", (unsigned long long)pvd_seen_,
+                (unsigned long long)cycle_);
+  }
+}
+
+// DRIVE
+bool Env::ready_now(const Ready &ready) {
+  switch (ready.kind) {
+    case Ready::Kind::always:
+      return true;
+    case Ready::Kind::never:
+      return false;
+    case Ready::Kind::random:
+      return std::uniform_real_distribution<double>(0, 1)(rng_) < ready.probability;
+    case Ready::Kind::stalls: {
+      const uint64_t period = uint64_t(ready.on) + ready.off;
+      return period == 0 || (cycle_ % period) < ready.on;
+    }
+    case Ready::Kind::custom:
+      return ready.custom(cycle_);
+  }
+  return true;
+}
+
+void Env::apb_drive(ApbPort &port) {
+  if (port.state == ApbPort::State::idle && !port.queue.empty() && rst_n_) {
+    port.op = port.queue.front();
+    port.queue.pop_front();
+    port.state = ApbPort::State::setup;
+  }
+}
+
+void Env::drive() {
+  Vkp_tb_chain &dut = *dut_;
+  dut.rst_ni = rst_n_;
+  dut.chain_i = chained_;
+
+  // Time: linear between set_time calls
+  const uint64_t linear = time_base_ns_ + uint64_t(std::floor(double(cycle_ - time_base_cycle_) * time_rate_));
+  time_ns_ = linear;
+  dut.time_ns_i = time_ns_;
+
+  // Sinks
+  pkt_ready_ = ready_now(ready_pkt_);
+  pvd_ready_ = ready_now(ready_pvd_);
+  exp_ready_ = ready_now(ready_exp_);
+  dut.m_pkt_tready_i = pkt_ready_;
+  dut.m_pvd_tready_i = pvd_ready_;
+  dut.m_exp_tready_i = exp_ready_;
+
+  // kt_top receive
+  rx_valid_ = rst_n_ && chained_ && rx_.offer(cycle_, rng_, rx_beat_);
+  for (unsigned w = 0; w < 8; ++w) dut.rx_tdata_i[w] = rx_valid_ ? rx_beat_.data[w] : uint32_t(rng_());
+  dut.rx_tkeep_i = rx_beat_.keep;
+  dut.rx_tuser_i = rx_beat_.user;
+  dut.rx_tlast_i = rx_beat_.last;
+  dut.rx_tvalid_i = rx_valid_;
+
+  // Direct s_pkt
+  direct_valid_ = rst_n_ && !chained_ && direct_.offer(cycle_, rng_, direct_beat_);
+  for (unsigned w = 0; w < 8; ++w)
+    dut.d_pkt_tdata_i[w] = direct_valid_ ? direct_beat_.data[w] : uint32_t(rng_());
+  dut.d_pkt_tkeep_i = direct_beat_.keep;
+  dut.d_pkt_tuser_i = direct_beat_.user;
+  dut.d_pkt_tlast_i = direct_beat_.last;
+  dut.d_pkt_tvalid_i = direct_valid_;
+
+  // Direct s_vrd: a verdict follows its frame's last beat, or its first beat when early
+  if (rst_n_ && !chained_ && !vrd_valid_ && !vrd_words_.empty()) {
+    const uint64_t frames_ready = vrd_early_ ? timing_base_ + timing_.size() : last_seen_;
+    const bool gap = vrd_gap_ > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < vrd_gap_;
+    if (vrd_offered_ < frames_ready && !gap) {
+      vrd_word_ = vrd_words_.front();
+      vrd_words_.pop_front();
+      vrd_valid_ = true;
+      ++vrd_offered_;
+    }
+  }
+  dut.d_vrd_tdata_i = vrd_valid_ ? vrd_word_ : rng_();
+  dut.d_vrd_tvalid_i = vrd_valid_;
+
+  // APB
+  apb_drive(*engine_apb_);
+  apb_drive(*top_apb_);
+  const ApbPort &e = *engine_apb_;
+  dut.e_psel_i = e.state != ApbPort::State::idle;
+  dut.e_penable_i = e.state == ApbPort::State::access;
+  dut.e_paddr_i = e.state == ApbPort::State::idle ? uint16_t(rng_() & 0xFFF) : e.op.addr;
+  dut.e_pwrite_i = e.state == ApbPort::State::idle ? (rng_() & 1) : e.op.write;
+  dut.e_pwdata_i = e.state == ApbPort::State::idle || !e.op.write ? uint32_t(rng_()) : e.op.data;
+  dut.e_pstrb_i = e.state == ApbPort::State::idle ? (rng_() & 0xF) : (e.op.write ? e.op.strb : 0);
+  dut.e_pprot_i = rng_() & 7;
+  const ApbPort &t = *top_apb_;
+  dut.t_psel_i = t.state != ApbPort::State::idle;
+  dut.t_penable_i = t.state == ApbPort::State::access;
+  dut.t_paddr_i = t.op.addr;
+  dut.t_pwrite_i = t.op.write;
+  dut.t_pwdata_i = t.op.data;
+  dut.t_pstrb_i = 0xF;
+}
+
+// SAMPLE
+bool Env::apb_sample(ApbPort &port, bool engine) {
+  Vkp_tb_chain &dut = *dut_;
+  if (port.state == ApbPort::State::setup) {
+    port.state = ApbPort::State::access;
+    return false;
+  }
+  if (port.state != ApbPort::State::access) return false;
+  const bool ready = engine ? dut.e_pready_o : dut.t_pready_o;
+  if (!ready) return false;
+  ApbResult result;
+  result.data = engine ? dut.e_prdata_o : dut.t_prdata_o;
+  result.slverr = engine ? dut.e_pslverr_o : dut.t_pslverr_o;
+  result.cycle = cycle_;
+  result.done = true;
+  port.results[port.op.handle] = result;
+  port.state = ApbPort::State::idle;
+
+  if (engine) {
+    const ApbPort::Op &op = port.op;
+    if (op.write) {
+      const bool slverr = model_.apb_write(op.addr, op.data, op.strb, cycle_);
+      expect(slverr == result.slverr, "APB write 0x%03x = 0x%08x strb %x: PSLVERR %d, model %d", op.addr, op.data,
+             op.strb, result.slverr, slverr);
+    } else {
+      const bool settled = traffic_idle() && cycle_ >= last_activity_ + kSettleCycles;
+      const kp::ApbAnswer answer = model_.apb_read(op.addr, cycle_, settled);
+      expect(answer.slverr == result.slverr, "APB read 0x%03x: PSLVERR %d, model %d", op.addr, result.slverr,
+             answer.slverr);
+      if (!result.slverr && (result.data & answer.mask) != (answer.data & answer.mask))
+        error("APB read 0x%03x: 0x%08x, model 0x%08x (mask 0x%08x)", op.addr, result.data, answer.data,
+              answer.mask);
+    }
+  } else if (port.op.write && result.slverr) {
+    error("kt_top APB write 0x%03x got PSLVERR", port.op.addr);
+  }
+  return true;
+}
+
+void Env::sample() {
+  Vkp_tb_chain &dut = *dut_;
+
+  // Outputs held low in reset
+  if (!rst_n_) {
+    if (cycle_ > 0 && (dut.mon_vrd_tready_o || dut.mon_pkt_tready_o || dut.m_pkt_tvalid_o ||
+                       dut.m_pvd_tvalid_o || dut.e_pready_o))
+      error("an engine ready, valid or PREADY is high in reset");
+    return;
+  }
+
+  // Engine s_pkt
+  const bool pkt_valid = dut.mon_pkt_tvalid_o;
+  const bool pkt_ready = dut.mon_pkt_tready_o;
+  if (pkt_valid && pkt_ready) {
+    Source::Beat beat;
+    for (unsigned w = 0; w < 8; ++w) beat.data[w] = dut.mon_pkt_tdata_o[w];
+    beat.keep = dut.mon_pkt_tkeep_o;
+    beat.user = dut.mon_pkt_tuser_o;
+    beat.last = dut.mon_pkt_tlast_o;
+    if (!in_frame_) {
+      in_frame_ = true;
+      frame_user_ = beat.user;
+      frame_bytes_.clear();
+      model_.first_beat(time_ns_);
+      timing_.push_back({});
+      ++figures_.packets;
+      if (!figures_.first_accept) figures_.first_accept = cycle_;
+      figures_.last_accept = cycle_;
+    }
+    const unsigned lanes = beat.last ? kept_lanes(beat.keep) : 32;
+    for (unsigned lane = 0; lane < lanes; ++lane)
+      frame_bytes_.push_back(uint8_t(beat.data[lane / 4] >> (8 * (lane % 4))));
+    if (beat.last) {
+      model_.last_beat(frame_bytes_, frame_user_);
+      in_frame_ = false;
+      Timing &timing = timing_.back();
+      timing.last_cycle = cycle_;
+      timing.last_seen = true;
+      ++last_seen_;
+    }
+    pkt_expected_.push_back(beat);
+    last_activity_ = cycle_;
+  }
+
+  // Time steps, after a first beat of this cycle
+  if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit)) model_.time_step();
+  time_prev_ = time_ns_;
+  time_prev_valid_ = cycle_ > release_cycle_;
+
+  // Engine s_vrd
+  const bool vrd_valid = dut.mon_vrd_tvalid_o;
+  const bool vrd_ready = dut.mon_vrd_tready_o;
+  if (vrd_valid && vrd_ready) {
+    const uint64_t data = dut.mon_vrd_tdata_o;
+    const std::optional<kp::Extended> expected = model_.verdict(data);
+    if (!expected) {
+      error("verdict 0x%016llx accepted before its frame's last beat", (unsigned long long)data);
+    } else {
+      pvd_expected_.push_back({expected->pack(), vrd_seen_});
+    }
+    const uint64_t index = vrd_seen_ - timing_base_;
+    if (index < timing_.size()) {
+      timing_[index].vrd_cycle = cycle_;
+      timing_[index].vrd_seen = true;
+    }
+    ++vrd_seen_;
+    last_activity_ = cycle_;
+    if (!chained_) vrd_valid_ = false;
+  }
+
+  // m_pvd
+  if (dut.m_pvd_tvalid_o && pvd_ready_) {
+    const std::array<uint64_t, 2> words = {uint64_t(dut.m_pvd_tdata_o[0]) | uint64_t(dut.m_pvd_tdata_o[1]) << 32,
+                                           uint64_t(dut.m_pvd_tdata_o[2]) | uint64_t(dut.m_pvd_tdata_o[3]) << 32};
+    const kp::Extended seen = kp::Extended::unpack(words);
+    if (pvd_expected_.empty()) {
+      error("extended verdict %s without an accepted verdict", seen.text().c_str());
+    } else {
+      const Expected want = pvd_expected_.front();
+      pvd_expected_.pop_front();
+      if (words != want.words)
+        error("packet %llu: extended verdict %s, model %s", (unsigned long long)want.id, seen.text().c_str(),
+              kp::Extended::unpack(want.words).text().c_str());
+    }
+    // Latency from the later of the verdict and the last beat, when m_pvd was ready
+    if (!timing_.empty()) {
+      const Timing timing = timing_.front();
+      timing_.pop_front();
+      ++timing_base_;
+      if (timing.last_seen && timing.vrd_seen) {
+        const uint64_t from = std::max(timing.last_cycle, timing.vrd_cycle);
+        figures_.latency_max = std::max(figures_.latency_max, cycle_ - from);
+        ++figures_.latency_count;
+      }
+    }
+    if (keep_log_) {
+      pvd_log_.push_back(seen);
+      pvd_cycles_.push_back(cycle_);
+    }
+    model_.add_pvd_out();
+    ++pvd_seen_;
+    last_activity_ = cycle_;
+  }
+
+  // m_pkt
+  if (dut.m_pkt_tvalid_o && pkt_ready_) {
+    Source::Beat beat;
+    for (unsigned w = 0; w < 8; ++w) beat.data[w] = dut.m_pkt_tdata_o[w];
+    beat.keep = dut.m_pkt_tkeep_o;
+    beat.user = dut.m_pkt_tuser_o;
+    beat.last = dut.m_pkt_tlast_o;
+    if (pkt_expected_.empty()) {
+      error("m_pkt beat without an accepted s_pkt beat");
+    } else {
+      const Source::Beat &want = pkt_expected_.front();
+      if (beat.data != want.data || beat.keep != want.keep || beat.user != want.user || beat.last != want.last)
+        error("m_pkt beat differs from the s_pkt beat (keep 0x%08x/0x%08x last %d/%d)", beat.keep, want.keep,
+              beat.last, want.last);
+      pkt_expected_.pop_front();
+    }
+    last_activity_ = cycle_;
+  }
+
+  // APB
+  apb_sample(*engine_apb_, true);
+  apb_sample(*top_apb_, false);
+
+  // Input stalls after the sweep
+  if (init_seen_) {
+    const bool pkt_stall = pkt_valid && !pkt_ready;
+    const bool vrd_stall = vrd_valid && !vrd_ready;
+    figures_.pkt_stalls += pkt_stall;
+    figures_.vrd_stalls += vrd_stall;
+    if (pkt_stall || vrd_stall) model_.add_in_stall();
+  }
+
+  check_stable();
+
+  // Source handshakes
+  if (rx_valid_ && dut.rx_tready_o) rx_.accepted();
+  if (direct_valid_ && pkt_ready) direct_.accepted();
+}
+
+// AXI4-Stream rules on the engine outputs
+void Env::check_stable() {
+  Vkp_tb_chain &dut = *dut_;
+  std::array<uint32_t, 11> pkt{};
+  for (unsigned w = 0; w < 8; ++w) pkt[w] = dut.m_pkt_tdata_o[w];
+  pkt[8] = dut.m_pkt_tkeep_o;
+  pkt[9] = dut.m_pkt_tuser_o;
+  pkt[10] = dut.m_pkt_tlast_o;
+  std::array<uint32_t, 4> pvd{};
+  for (unsigned w = 0; w < 4; ++w) pvd[w] = dut.m_pvd_tdata_o[w];
+
+  if (last_pkt_valid_ && (!dut.m_pkt_tvalid_o || pkt != last_pkt_))
+    error("m_pkt valid fell or its payload changed before the transfer");
+  if (last_pvd_valid_ && (!dut.m_pvd_tvalid_o || pvd != last_pvd_))
+    error("m_pvd valid fell or its payload changed before the transfer");
+  last_pkt_valid_ = dut.m_pkt_tvalid_o && !pkt_ready_;
+  last_pvd_valid_ = dut.m_pvd_tvalid_o && !pvd_ready_;
+  last_pkt_ = pkt;
+  last_pvd_ = pvd;
+}
+
+}  // namespace kp_tb
