@@ -24,3 +24,42 @@ test-kp-model: $(POL_BUILD)/kp_selftest
 # Model against the floating-point GCRA, 1 Mb/s to 100 Gb/s, 64 to 9,000 bytes
 pol-rate-accuracy: $(POL_BUILD)/kp_rate_accuracy
 	$<
+
+# HARNESS: kt_top chained to kt_pol_top, or kt_pol_top alone, from C++
+POL_F := $(ROOT)/rtl/kt_pol_top.f
+POL_TB_F := $(POL_BUILD)/chain.f
+POL_RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(TOP_F) $(POL_F) $(POL_DIR)/kp_tb_chain.sv
+POL_SOURCES = $(filter-out $(POL_DIR)/kp_rate_accuracy.cc,$(wildcard $(POL_DIR)/*.cc)) \
+  $(ROOT)/dv/top/tb_pcap.cc $(KP_MODEL_SOURCES)
+POL_HEADERS = $(wildcard $(POL_DIR)/*.h) $(KP_MODEL_HEADERS) $(ROOT)/dv/top/tb_pcap.h
+POL_JOBS ?= 3
+POL_TESTS ?= all
+
+# Assertions on, random initial state, fixed seeds from the harness
+POL_VERILATE_FLAGS = --cc --exe --build -j 0 --assert --x-initial unique --x-assign unique \
+  --top-module kp_tb_chain $(VLT_WAIVERS) -f $(POL_TB_F) -o tb_pol \
+  -CFLAGS "-O2 -std=c++17 -I$(POL_DIR) -I$(ROOT)/dv/model -I$(ROOT)/dv/top" $(POL_SOURCES)
+
+POL_SIM_BIN := $(POL_BUILD)/sim/tb_pol
+POL_RUN_FLAGS = --seed $(SEED) --jobs $(POL_JOBS)
+
+.PHONY: test-pol pol-targets
+UNIT_TESTS += test-pol
+
+# Both file lists share the common units, so each file is read once
+$(POL_TB_F): $(TOP_F) $(POL_F) $(POL_DIR)/unit.mk
+	mkdir -p $(@D)
+	cat $(TOP_F) $(POL_F) | awk '!seen[$$0]++' > $@
+	echo '$(POL_DIR)/kp_tb_chain.sv' >> $@
+
+$(POL_SIM_BIN): $(POL_TB_F) $(POL_RTL) $(POL_SOURCES) $(POL_HEADERS)
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(POL_VERILATE_FLAGS) -Mdir $(@D)
+
+test-pol: $(POL_SIM_BIN)
+	mkdir -p $(POL_BUILD)/run-sim
+	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-sim $(POL_TESTS)
+
+pol-targets: $(POL_SIM_BIN)
+	mkdir -p $(POL_BUILD)/run-targets
+	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-targets targets

@@ -1,0 +1,91 @@
+#include "kp_util.h"
+
+namespace kp_tb {
+
+using namespace kp;
+
+// Every word of the map and a few holes, unaligned and read-only accesses;
+// the model checks data and PSLVERR of each access.
+KP_TEST(regs, regs_map) {
+  // An access in the first cycle after reset is held until the block is out of reset
+  env.assert_reset();
+  env.step(4);
+  const unsigned early = env.post(false, kRegId);
+  env.release_reset();
+  env.wait_until([&] { return env.posted_done(early); }, 200, "the first APB access after reset");
+  const ApbResult first = env.posted(early);
+  env.expect(first.data == kIdValue && !first.slverr, "first read after reset: 0x%08x, PSLVERR %d", first.data,
+             first.slverr);
+
+  setup(env, false);
+  for (unsigned addr = 0; addr < 0x200; addr += 4) env.read(uint16_t(addr));
+  for (unsigned addr : {0x001u, 0x002u, 0x043u, 0x085u, 0x106u, 0xFFCu, 0x800u}) env.read(uint16_t(addr));
+  for (unsigned addr : {0x000u, 0x008u, 0x00Cu, 0x100u, 0x12Cu, 0x13Cu, 0x010u, 0x03Cu, 0x140u, 0x042u})
+    env.write(uint16_t(addr), 0xFFFFFFFF);
+  for (unsigned strobes = 0; strobes < 0xF; ++strobes) {
+    env.write(kRegClass + 8, 0xFFF, uint8_t(strobes));
+    env.write(kRegCtrl, 3, uint8_t(strobes));
+    env.write(kRegProfT, 0x12345, uint8_t(strobes));
+    env.write(kRegProfTol, 77, uint8_t(strobes));
+  }
+  for (unsigned addr = 0; addr < 0x140; addr += 4) env.read(uint16_t(addr));
+  env.check_counters();
+}
+
+// E7: class-map and profile encodings. Reserved bits read zero, a profile
+// carries no role, and the shadow is seen only after PROF_TOL.
+KP_TEST(regs, regs_encodings) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  for (unsigned round = 0; round < 8; ++round) {
+    for (unsigned cls = 0; cls < kClasses; ++cls) env.write(uint16_t(kRegClass + 4 * cls), uint32_t(rng()));
+    for (unsigned cls = 0; cls < kClasses; ++cls) env.read(uint16_t(kRegClass + 4 * cls));
+    for (unsigned p = 0; p < kProfiles; ++p) {
+      const uint32_t word = uint32_t(rng());
+      env.write(uint16_t(kRegProfT + 8 * p), word);
+      env.read(uint16_t(kRegProfT + 8 * p));
+      env.write(uint16_t(kRegProfTol + 8 * p), uint32_t(rng()) >> (rng() % 32));
+      env.read(uint16_t(kRegProfT + 8 * p));
+      env.read(uint16_t(kRegProfTol + 8 * p));
+    }
+    env.step(20);
+    env.read(kRegMaxTol);
+  }
+  // A pacer role written into a profile's reserved bits changes nothing
+  env.write(kRegProfT + 8 * 2, byte_time(32768, 12) | 0xFFE00000u);
+  env.write(kRegProfTol + 8 * 2, 1000 | 0xC0000000u);
+  env.read(kRegProfT + 8 * 2);
+  env.read(kRegProfTol + 8 * 2);
+  env.step(20);
+  env.read(kRegMaxTol);
+  env.check_counters();
+}
+
+// E8: limits of T and tolerance
+KP_TEST(regs, regs_profile_limits) {
+  setup(env, false);
+  struct Pair {
+    uint32_t t;
+    uint32_t tol;
+  };
+  const Pair pairs[] = {
+      {byte_time(65535, 26), 327675}, {byte_time(65535, 26), 327676}, {byte_time(65535, 27), 0},
+      {byte_time(0, 0), 0x3FFFFFFF},  {byte_time(40000, 25), 0x3FFFFFFF}, {byte_time(41943, 5), 0},
+      {byte_time(65535, 31), 0},      {byte_time(1, 31), 0x3FFFFFFF},  {byte_time(32768, 26), 0x3FFFFFFF},
+      {byte_time(32768, 27), 0},      {byte_time(64000, 21), 1000000},
+  };
+  unsigned p = 0;
+  for (const Pair &pair : pairs) {
+    const unsigned index = p++ % kProfiles;
+    env.write(uint16_t(kRegProfT + 8 * index), pair.t);
+    const bool slverr = env.write(uint16_t(kRegProfTol + 8 * index), pair.tol);
+    env.expect(slverr == !profile_in_range(pair.t, pair.tol), "profile 0x%06x tol %u: PSLVERR %d", pair.t,
+               pair.tol, slverr);
+    env.read(uint16_t(kRegProfT + 8 * index));
+    env.read(uint16_t(kRegProfTol + 8 * index));
+  }
+  env.step(20);
+  env.read(kRegMaxTol);
+}
+
+}  // namespace kp_tb
