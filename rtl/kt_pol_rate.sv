@@ -66,17 +66,16 @@ module kt_pol_rate
   logic                         snap_valid_q;
   phase_e                       phase_q;
   kp_op_t                       snap_q;
-  logic        [  KP_MAN_W-1:0] snap_man_a_q;
-  logic        [  KP_EXP_W-1:0] snap_exp_a_q;
   logic        [  KP_MAN_W-1:0] snap_man_b_q;
   logic        [  KP_EXP_W-1:0] snap_exp_b_q;
 
   logic                         mul_en;
-  logic        [  KP_MAN_W-1:0] mul_man;
+  logic        [  KP_MAN_W-1:0] mul_man_q;
+  logic        [  KP_LEN_W-1:0] mul_len_q;
   logic        [     ProdW-1:0] mul_product;
   logic        [     ProdW-1:0] prod_q;
 
-  logic        [  KP_EXP_W-1:0] shift_exp;
+  logic        [  KP_EXP_W-1:0] shift_exp_q;
   logic        [   HalvesW-1:0] halves;
   logic        [  IncFullW-1:0] inc_full;
   logic        [  KP_INC_W-1:0] inc;
@@ -125,8 +124,6 @@ module kt_pol_rate
       snap_q.a.tol <= prof_a.tol;
       snap_q.b.en  <= entry.b_en;
       snap_q.b.tol <= prof_b.tol;
-      snap_man_a_q <= prof_a.man;
-      snap_exp_a_q <= prof_a.exp;
       snap_man_b_q <= prof_b.man;
       snap_exp_b_q <= prof_b.exp;
     end
@@ -136,21 +133,43 @@ module kt_pol_rate
   // L x T
   // ---------------------------------------------------------------------------
   // MULTIPLY: meter A in the first phase, B in the second
-  assign mul_en = snap_valid_q && (phase_q != PhaseLast);
-  assign mul_man = (phase_q == PhaseMulA) ? snap_man_a_q : snap_man_b_q;
-  assign mul_product = ProdW'(snap_q.rec.len) * ProdW'(mul_man);
-
+  // Operands are registered a cycle ahead, so no phase select lies in front
+  // of the multiplier or the shifter.
   always_ff @(posedge clk_i) begin
-    if (mul_en) begin
-      prod_q <= mul_product;
+    if (accept) begin
+      mul_len_q   <= rec_i.len;
+      mul_man_q   <= prof_a.man;
+      shift_exp_q <= prof_a.exp;
+    end else if (snap_valid_q && (phase_q == PhaseMulA)) begin
+      mul_man_q <= snap_man_b_q;
+    end else if (snap_valid_q && (phase_q == PhaseMulB)) begin
+      shift_exp_q <= snap_exp_b_q;
     end
   end
+
+  // The product is written as a sum of rows, which synthesis builds as one
+  // carry-save tree. Its own multiply operator came out slower here.
+  always_comb begin
+    mul_product = '0;
+    for (int i = 0; i < KP_LEN_W; i++) begin
+      if (mul_len_q[i]) begin
+        mul_product = mul_product + (ProdW'(mul_man_q) << i);
+      end
+    end
+  end
+
+  // The product register runs free. Its operands only change at acceptance
+  // and after A, so it still holds B's product while the op waits at issue.
+  always_ff @(posedge clk_i) begin
+    prod_q <= mul_product;
+  end
+
+  assign mul_en = snap_valid_q && (phase_q != PhaseLast);
 
   // SHIFT AND ROUND: A in the second phase, B in the last
   // inc = (L * MAN * 2^EXP + 2^17) >> 18, taken as the value in half units
   // rounded up by its lowest bit.
-  assign shift_exp = (phase_q == PhaseMulB) ? snap_exp_a_q : snap_exp_b_q;
-  assign halves = HalvesW'((ShiftW'(prod_q) << shift_exp) >> RoundLsb);
+  assign halves = HalvesW'((ShiftW'(prod_q) << shift_exp_q) >> RoundLsb);
   assign inc_full = IncFullW'(halves[HalvesW-1:1]) + IncFullW'(halves[0]);
   assign inc = inc_full[KP_INC_W-1:0];
 
@@ -212,7 +231,7 @@ module kt_pol_rate
   `KT_ASSERT(mul_a_then_b, mul_en && (phase_q == PhaseMulA) |=> mul_en && (phase_q == PhaseMulB))
   `KT_ASSERT(mul_b_then_last, mul_en && (phase_q == PhaseMulB) |=> !mul_en)
   `KT_ASSERT(snapshot_kept, snap_valid_q && !move |=> $stable(snap_q) && $stable
-                            ({snap_man_a_q, snap_exp_a_q, snap_man_b_q, snap_exp_b_q}))
+                            ({snap_man_b_q, snap_exp_b_q}))
 
   // Committed profiles keep every increment below 2^39
   `KT_ASSERT_ALWAYS(inc_fits,
