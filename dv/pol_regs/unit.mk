@@ -18,3 +18,14 @@ $(BUILD)/pol_regs-vl/Vtb_pol_regs: $(POL_REGS_SRCS) $(ROOT)/rtl/kt_assert.svh
 
 test-pol-regs-vl: $(BUILD)/pol_regs-vl/Vtb_pol_regs
 	$< +verilator+seed+$(SEED) +seed=$(SEED)
+
+# The software header against the map and the range rule
+.PHONY: test-pol-regs-header
+UNIT_TESTS += test-pol-regs-header
+
+$(BUILD)/pol_regs/header_check: $(POL_REGS_DIR)/header_check.c $(ROOT)/sw/kt_pol_regs.h
+	mkdir -p $(BUILD)/pol_regs
+	$(CC) -O2 -std=c99 -Wall -Wextra -Werror -I$(ROOT)/sw $< -o $@
+
+test-pol-regs-header: $(BUILD)/pol_regs/header_check
+	$<
