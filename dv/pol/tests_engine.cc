@@ -321,6 +321,53 @@ KP_TEST(engine, e2_stall_with_scrub) {
   finish_checks(env);
 }
 
+// Four flows of one set alternating back to back with both meters
+KP_TEST(engine, four_flows_alternating) {
+  setup(env, false);
+  env.set_profile(0, byte_time(41943, 7), 300);     // 25 Gb/s policer
+  env.set_profile(1, byte_time(41943, 8), 100000);  // 12.5 Gb/s pacer
+  env.set_class(9, policed_pacer(0, 1, true));
+  env.set_time_rate(1e9 / 480e6);
+  const std::vector<FlowId> flows = flows_in_set(4000, 4);
+  for (unsigned i = 0; i < 4000; ++i) env.send(frame_of(flows[i % 4], 60 + (i / 4 % 4) * 64), verdict_word(env.rng(), 9));
+  finish_checks(env);
+}
+
+// 100 Gb/s policer fed at the rate of 64-byte frames on the wire
+KP_TEST(engine, rate_100g_line) {
+  setup(env, false);
+  env.set_profile(0, byte_time(41943, 5), 0);
+  env.set_class(1, policer(0, true));
+  env.set_time_rate(1e9 / 480e6);
+  env.source().set_pacing(Pacing::line_rate, 0, env.cycle());
+  for (unsigned i = 0; i < 6000; ++i) env.send(frame_of(class_flow(1, 0), 60 + (i % 7 == 0) * 1000), verdict_word(env.rng(), 1));
+  env.drain();
+  env.source().set_pacing(Pacing::back_to_back, 0, env.cycle());
+  finish_checks(env);
+}
+
+// E4: packets between the two words of a profile use the old profile
+KP_TEST(engine, e4_profile_between_words) {
+  setup(env, false);
+  env.set_profile(3, byte_time(32768, 12), 1000);
+  env.set_class(2, policer(3, true));
+  env.set_class(3, pacer(3));
+  env.set_time_rate(2.0);
+  std::mt19937_64 &rng = env.rng();
+  for (unsigned round = 0; round < 40; ++round) {
+    env.post(true, kRegProfT + 8 * 3, byte_time(32768 + uint32_t(rng() % 30000), 8 + rng() % 8));
+    for (unsigned i = 0; i < 6; ++i) {
+      const unsigned cls = 2 + rng() % 2;
+      env.send(frame_of(class_flow(cls, rng() % 3), 60 + rng() % 1400), verdict_word(rng, cls));
+    }
+    env.step(rng() % 40);
+    env.post(true, kRegProfTol + 8 * 3, uint32_t(rng() % 4000));
+    if (round % 5 == 0) env.post(true, kRegClass + 4 * 2, two_rate(3, 3, rng() & 1).word());
+    env.step(rng() % 40);
+  }
+  finish_checks(env);
+}
+
 // Random traffic, backpressure, writes and resets in mid-traffic
 KP_TEST(engine, random_direct) {
   std::mt19937_64 &rng = env.rng();
