@@ -103,12 +103,12 @@ package kt_pol_pkg;
   // JOIN RECORD (one per frame, pushed at TLAST)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                 keyed;
-    logic [KP_SET_W-1:0]  set;
-    logic [KP_TAG_W-1:0]  tag;
-    logic [KP_LEN_W-1:0]  len;
-    logic                 len_sat;
-    logic [KP_TAT_W-1:0]  now;      // first-beat time in TAT units
+    logic                keyed;
+    logic [KP_SET_W-1:0] set;
+    logic [KP_TAG_W-1:0] tag;
+    logic [KP_LEN_W-1:0] len;
+    logic                len_sat;
+    logic [KP_TAT_W-1:0] now;      // first-beat time in TAT units
   } kp_rec_t;
 
   // ---------------------------------------------------------------------------
@@ -144,24 +144,25 @@ package kt_pol_pkg;
   // EXTENDED VERDICT
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                  pacer;     // meter B applied as a pacer
-    logic                  b_applied;
-    logic                  a_applied;
-    kp_cause_e             cause;
-    logic                  drop;
-    kp_colour_e            colour;
+    logic       pacer;      // meter B applied as a pacer
+    logic       b_applied;
+    logic       a_applied;
+    kp_cause_e  cause;
+    logic       drop;
+    kp_colour_e colour;
   } kp_result_t;
 
-  localparam int unsigned KP_PVD_RSVD_W = KP_PVD_W - KT_VRD_W - $bits(kp_result_t) - 3
-      - KP_DELAY_W - KP_LEN_W;
+  localparam int unsigned KP_PVD_RSVD_W = KP_PVD_W - KT_VRD_W - $bits(
+      kp_result_t
+  ) - 3 - KP_DELAY_W - KP_LEN_W;
 
   typedef struct packed {
     logic [KP_PVD_RSVD_W-1:0] rsvd;
     logic [KP_LEN_W-1:0]      len;
-    logic [KP_DELAY_W-1:0]    delay;     // pace delay, whole ns
+    logic [KP_DELAY_W-1:0]    delay;      // pace delay, whole ns
     logic                     len_sat;
     logic                     not_keyed;
-    logic                     shared;    // metered on the class's shared pair
+    logic                     shared;     // metered on the class's shared pair
     kp_result_t               result;
     logic [KT_VRD_W-1:0]      vrd;
   } kp_pvd_t;
