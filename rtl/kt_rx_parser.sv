@@ -233,13 +233,9 @@ module kt_rx_parser
       if (first_accept) begin
         seq_q <= seq_q + 1'b1;
       end
-      case ({
-        first_accept, meta_push_o
-      })
-        2'b10:   building_q <= building_q + 1'b1;
-        2'b01:   building_q <= building_q - 1'b1;
-        default: building_q <= building_q;
-      endcase
+      // One sum rather than a case on both events, because the case gave the
+      // synthesis reference an unreachable X arm
+      building_q <= building_q + BuildW'(first_accept) - BuildW'(meta_push_o);
     end
   end
 
