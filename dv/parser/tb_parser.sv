@@ -126,6 +126,7 @@ module tb_parser;
   int unsigned exp_late, obs_late;
   int unsigned obs_stall, exp_stall;
   int unsigned seen_keyed, seen_pay_full, seen_close5, seen_admit_block;
+  int unsigned seen_push_accept, seen_push_accept_limit;  // first beat accepted as a record leaves
 
   function automatic kt_cfg_t random_cfg();
     kt_cfg_t value;
@@ -192,6 +193,10 @@ module tb_parser;
       report.fail("s_axis_tready low with room and m_pkt ready");
     end
     if (s_tvalid && !mid && enable && !admit) seen_admit_block++;
+    if (first_accept && meta_push) begin
+      seen_push_accept++;
+      if (int'(meta_level) + inflight == KT_ADMIT_D - 1) seen_push_accept_limit++;
+    end
     if (busy !== (inflight != 0 || first_accept)) report.fail("busy_o wrong");
 
     // Events owned by the parser
@@ -538,6 +543,23 @@ module tb_parser;
     if (beat_q.size() != 0) report.fail("long packet stalled in mid-packet");
     pop_stop = 0;
     wait_drained("admission long frame");
+
+    // One-beat frames back to back with the FIFO popped at once, so first
+    // beats meet pushes while one packet below the admission limit
+    set_knobs(0, 100, 100, 0);
+    {seen_push_accept, seen_push_accept_limit} = '0;
+    for (int n = 0; n < 100; n++) begin
+      pkt_spec_t spec;
+      spec = traffic.raw(16'h88B5, 16);
+      spec.pad_to = 0;
+      frame_q.push_back(traffic.make("first beat with push", spec, KT_USER_W'(n)));
+      while (frame_q.size() > 8) @(posedge clk);
+    end
+    wait_drained("first beat with push");
+    if (seen_push_accept_limit == 0)
+      report.fail("no first beat accepted with a push one below the admission limit");
+    $display("first beat with push: %0d cycles, %0d of them one below the limit", seen_push_accept,
+             seen_push_accept_limit);
 
     // Random traffic
     set_knobs(0, 100, 100, 5);
