@@ -46,8 +46,8 @@ pnr:
 pnr-units: $(PNR_UNITS:%=$(PNR_DIR)/%/unit.done)
 
 # One unit: synthesis, layout, checks on the routed design, equivalence.
-# A finding of x or a missing case in the reference lets the check take any
-# value there, as the RTL leaves it open.
+# An x in the reference is free, so the routed netlist must agree with the RTL
+# whatever value it stands for.
 $(PNR_DIR)/%/unit.done:
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/eq/in
 	cd $(PNR_DIR)/$*/synth && $(GATESYN) $(ROOT)/tools/synth.tcl flat $(ROOT) . $(ASAP7_DIR) \
@@ -67,8 +67,7 @@ $(PNR_DIR)/%/unit.done:
 	  echo "verilog_design2_top: '$*'"; \
 	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach lib,$(PNR_LIBS),'$(lib)')))]"; \
 	  echo "mode: replace"; \
-	  if grep -qE '^(x|undriven|full_case|parallel_case) ' in/../../synth/reference.found; \
-	  then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \

@@ -72,7 +72,6 @@ def figures(unit_dir, unit):
     found["eq_verdict"] = report.get("verdict", "?")
     found["eq_exit"] = exit_code
     found["eq_wall"] = report.get("resources", {}).get("wall_s")
-    found["eq_dont_care"] = "golden_x: dont_care" in read(unit_dir / "eq" / "job.yaml")
     return found
 
 
@@ -108,8 +107,6 @@ def main():
                     failed.append(f"{unit}: negative {check} slack at {corner}")
         wall = found["eq_wall"]
         verdict = f"{found['eq_verdict']} {wall:.0f}s" if wall is not None else found["eq_verdict"]
-        if found["eq_dont_care"]:
-            verdict += "*"
         lines.append(f"{unit:16} {found['synth_cells']:>7} {found['cells']:>7} {found['macros']:>3} "
                      f"{found['unrouted']:>8} {found['drc']:>4} " + " ".join(slacks)
                      + f"  {verdict:>22}")
@@ -119,7 +116,6 @@ def main():
             failed.append(f"{unit}: {max(found['drc'], found['drc_report'])} router DRC violations")
         if found["eq_exit"] != 0 or found["eq_verdict"] != "EQUIVALENT":
             failed.append(f"{unit}: equivalence {found['eq_verdict']} (exit {found['eq_exit']})")
-    lines.append("* x in the RTL taken as any value")
     lines.append("")
     for text in failed:
         lines.append(f"FAIL {text}")
