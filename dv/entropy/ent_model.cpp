@@ -154,4 +154,26 @@ double ent_norm_bound() {
   return worst;
 }
 
+// Largest value before saturation over every window size and derivative
+// count. The normalization never falls as the sum grows, so the largest entry
+// that each order can reach gives the largest value of any payload.
+int ent_peak_value() {
+  uint32_t peak = 0;
+  for (int m_code = 0; m_code < 3; m_code++) {
+    int m = window_bits(m_code);
+    for (int len = 3; len <= 7; len++) {
+      uint64_t sum = 0;
+      for (int k = 0; k < len; k++) {
+        uint32_t largest = 0;
+        for (int c = 0; c <= m - k; c++) {
+          largest = std::max(largest, table()[table_index(probability(c, m, k))]);
+        }
+        sum += static_cast<uint64_t>(largest) << k;
+      }
+      peak = std::max(peak, normalize(sum, len));
+    }
+  }
+  return static_cast<int>(peak);
+}
+
 }  // extern "C"

@@ -20,6 +20,7 @@ module tb;
   import "DPI-C" function int ent_table(input int index);
   import "DPI-C" function real ent_term_bound();
   import "DPI-C" function real ent_norm_bound();
+  import "DPI-C" function int ent_peak_value();
 
   localparam real Target = 1.0 / 256.0;
   localparam real DocBound = 0.0015576;
@@ -263,6 +264,7 @@ module tb;
     logic [KT_WIN_W-1:0] window;
     int m_code, n, pay_bytes;
     real term_bound, norm_bound;
+    int peak;
 
     if (!$value$plusargs("requests=%d", requests)) requests = 20000;
     req       = '0;
@@ -293,6 +295,9 @@ module tb;
     $display("entropy bound: table %.7f, normalization %.7f, total %.7f (target %.7f)", term_bound,
              norm_bound, term_bound + norm_bound, Target);
     if (term_bound + norm_bound > DocBound) fail("error bound above the documented one");
+    peak = ent_peak_value();
+    $display("entropy largest value before saturation: 0x%h", peak);
+    if (peak > 16'hFFFF) fail("a reachable sum normalizes above 0xFFFF");
 
     // DOCUMENTED EXAMPLES
     send('0, 32, 0, 4, 0, 16'h0000);
