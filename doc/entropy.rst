@@ -163,6 +163,10 @@ rounding constant 8, to a carry-save pair, and the next stage adds the pair. The
 pair of Q + 8 is kept 21 bits wide and added modulo 2^21, because its words can
 carry past bit 20 although Q + 8 cannot.
 
+The unit keeps 16 bits of V. Over every sum that the table can produce, V is
+at most 0xFFFF (reached at m = 256), so the minimum of step 8 never acts and
+is not built.
+
 .. list-table::
    :header-rows: 1
 

@@ -380,12 +380,14 @@ one by one.
        credit and for an export credit, and reset with a frame half
        through.
 
-Two cover points carried by the RTL are waived as unreachable. In
+One cover point carried by the RTL is waived as unreachable. In
 ``kt_tree_stage`` at level 7 the equal-threshold cover needs a test node, and
-every level-7 node is a leaf. In ``kt_entropy`` the saturation cover needs a
-quotient of 2^16 or more. Taking the largest table entry of every order, the
-normalized sum stays at or below 0xFFFF for every m and n, as computed with
-the model's table, so the saturation guard is never needed.
+every level-7 node is a leaf.
+
+The entropy unit does not saturate its quotient. Its unit testbench takes
+the largest table entry that each order can reach and checks that their
+normalized sum is at most 0xFFFF for every m and n, and the assertion
+``quotient_fits`` checks the quotient's top bit in simulation.
 
 Targets
 =======
@@ -446,7 +448,7 @@ most of it in the Verilator builds.
      - 2,465 of 2,470 (99.8 %)
      - 1,580 of 1,585 (99.7 %)
 
-Every cover point of the plan and of the RTL was hit, apart from the two
+Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
 
 The five lines and five branches left are arms that run but that Verilator

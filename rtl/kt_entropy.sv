@@ -335,7 +335,8 @@ module kt_entropy
   logic [Operands-1:0][SumW-1:0] series;
   logic [1:0][SumW-1:0] series_pair;
   logic [1:0][QW-1:0] series_pair_q;  // Q + 8 in carry-save form
-  logic [ValueW-1:0] quotient_q;
+  logic [ValueW-1:0] quotient;
+  logic [KT_SAMPLE_W-1:0] quotient_q;
 
   assign scaled = {sum_q, GuardW'(0)};
 
@@ -348,10 +349,14 @@ module kt_entropy
   end
 
   // The pair can wrap past 2^QW. The add must stay QW bits wide to drop that carry.
+  assign quotient = ValueW'(QW'(series_pair_q[0] + series_pair_q[1]) >> GuardW);
+
+  // The largest entries that the orders can reach normalize to 0xFFFF, so the
+  // top bit of the quotient is never set and the value needs no saturation
   always_ff @(posedge clk_i) begin
     series_pair_q[0] <= QW'(series_pair[0]);
     series_pair_q[1] <= QW'(series_pair[1]);
-    quotient_q       <= ValueW'(QW'(series_pair_q[0] + series_pair_q[1]) >> GuardW);
+    quotient_q       <= quotient[KT_SAMPLE_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -361,7 +366,7 @@ module kt_entropy
   logic invalid_q;
   logic low_q;
 
-  assign value = (!ok_q[11] || quotient_q[ValueW-1]) ? '1 : quotient_q[KT_SAMPLE_W-1:0];
+  assign value = !ok_q[11] ? '1 : quotient_q;
 
   always_ff @(posedge clk_i) begin
     value_q   <= value;
@@ -386,11 +391,10 @@ module kt_entropy
   `KT_ASSERT(res_known, res_o.valid |-> !$isunknown(res_o))
   `KT_ASSERT(fixed_latency, req_i.valid |-> ##(Last) res_o.valid)
   `KT_ASSERT(invalid_result, res_o.valid && res_o.invalid |-> res_o.value == '1 && !res_o.low)
-  `KT_ASSERT_ALWAYS(quotient_range, !valid_q[11] || quotient_q <= ValueW'(1 << KT_SAMPLE_W))
+  `KT_ASSERT_ALWAYS(quotient_fits, !valid_q[10] || !quotient[ValueW-1])
 
   `KT_COVER(cover_low, res_o.valid && res_o.low)
   `KT_COVER(cover_invalid, res_o.valid && res_o.invalid)
-  `KT_COVER(cover_saturated, valid_q[11] && ok_q[11] && quotient_q[ValueW-1])
   `KT_COVER(cover_back_to_back, req_i.valid && $past(req_i.valid))
 
 endmodule
