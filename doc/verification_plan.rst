@@ -445,8 +445,8 @@ most of it in the Verilator builds.
      - 100 %
      - 100 %
    * - Total
-     - 2,465 of 2,470 (99.8 %)
-     - 1,580 of 1,585 (99.7 %)
+     - 2,461 of 2,466 (99.8 %)
+     - 1,577 of 1,582 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
