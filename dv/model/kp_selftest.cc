@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -448,6 +450,32 @@ void test_layout() {
   expect_equal(words[1] >> 55, 0, "reserved zero");
 }
 
+
+// RANDOM TRAFFIC INVARIANTS
+void test_invariants() {
+  section("random traffic: one way per flow, TATs in range");
+  Engine engine;
+  std::mt19937_64 rng(7);
+  for (unsigned p = 0; p < kProfiles; ++p) set_profile(engine, p, byte_time(1000 + rng() % 60000, rng() % 22), rng() % 100000);
+  for (unsigned c = 0; c < kClasses; ++c) set_class(engine, c, ClassEntry::from_word(uint32_t(rng())));
+  uint64_t now = kT0;
+  unsigned bad_ways = 0, bad_range = 0;
+  for (unsigned i = 0; i < 200000; ++i) {
+    now += rng() % 200;
+    const unsigned set = rng() % 4;
+    const uint32_t tag = rng() % 9;
+    meter(engine, rng() % 16 ? keyed(uint16_t(set), tag, now, 60 + rng() % 9000) : unkeyed(now, 64), rng() % 16, i);
+    for (unsigned w = 0; w < kWays; ++w) {
+      const Context &a = engine.way(set, w);
+      for (unsigned v = w + 1; v < kWays; ++v) bad_ways += a.valid && engine.way(set, v).valid && a.tag == engine.way(set, v).tag;
+      const int64_t ahead = int64_t(std::max(a.tat_a, a.tat_b) - tat_units(now));
+      bad_range += a.valid && ahead >= (int64_t(1) << 44);
+    }
+  }
+  expect_equal(bad_ways, 0, "ways holding one tag twice");
+  expect_equal(bad_range, 0, "TATs 2^38 ns or more ahead of now");
+}
+
 }  // namespace
 
 int main() {
@@ -463,6 +491,7 @@ int main() {
   test_unmetered_then_pacer();
   test_records();
   test_layout();
+  test_invariants();
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }
