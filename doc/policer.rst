@@ -95,6 +95,9 @@ A frame is keyed when it is of class keyed or no-L4 under those rules. The key
 is the 38-byte key of Key, set and tag. The engine's set index is bits 11:0 of
 the key's CRC-32 and its tag is bits 23:0 of its CRC-32C.
 
+Keep faults follow Errors. A fault at or before the parser forms its record
+makes the frame not keyed, and a later one is ignored.
+
 The frame length L is the number of bytes of the frame, 32 per beat before the
 last plus the kept lanes of the last beat below its first dropped lane. It
 saturates at 16,383, and each saturation increments ``LEN_SAT`` and sets the
@@ -194,6 +197,12 @@ tag share an entry.
 
 The 16 shared pairs, one per class, follow the same serial rule as the table.
 
+Only flows that hold debt keep a way, but a flow near its rate holds debt most
+of the time. With 16,384 such flows spread by the hash, about a fifth of them
+find their set full and share their class's pair, where they are metered
+together. A flow that moves from the shared pair to a way starts new there and
+is not held behind the backlog it left on the shared pair.
+
 Scrubbing
 ---------
 
@@ -202,18 +211,21 @@ pairs in turn, set 0 ways 0 to 3 first, and each visit also looks at shared
 pair ``q mod 16``, where q is the pair's index ``4 * set + way``. A visited
 context that is valid, and whose TATs are both at or below ``t_ref`` minus the
 largest tolerance of the 16 profiles, is invalidated and counted in
-``SCRUB_INV``. ``t_ref`` is the first-beat time of the oldest packet accepted
-on ``s_pkt`` whose metering has not started, or the current time when there is
-none. Every TAT of such a context is at or below ``now`` of every later packet,
+``SCRUB_INV``. ``t_ref`` is taken in the cycle the visit issues. It is the
+first-beat time of the oldest packet accepted on ``s_pkt`` that has not issued
+by then, or ``time_ns_i`` of that cycle when there is none. Every TAT of such a context is at or below ``now`` of every later packet,
 so the packet meets it exactly as it would meet an empty way, and scrubbing
 never changes a colour, drop, delay or flag.
 
 A scrub visit takes a pipeline slot that no packet is waiting for, and one is
 forced after 63 packet slots without one. Every pair is therefore visited at
 least once every 16,384 x 64 slots of 3 cycles (6.6 ms at 480 MHz). The
-comparisons stay exact as long as no packet waits to start its metering for
-more than 2^38 ns (about 275 s), which is a limit of this specification on how
-long ``m_pvd`` may be held.
+comparisons stay exact under two limits of this specification:
+
+* no packet waits for more than 2^38 ns (about 275 s) between the acceptance of
+  its first beat and the start of its metering, whether held by ``m_pvd``,
+  ``m_pkt`` or a gap inside a frame;
+* ``time_ns_i`` advances by at most 2^32 ns in any 6.6 ms of clock cycles.
 
 Time steps
 ----------
@@ -229,8 +241,12 @@ handled in three phases, with ``STATUS.STEP_BUSY`` high throughout:
    invalidated.
 #. ``s_pkt`` and ``s_vrd`` resume.
 
-A time step detected while one is handled is counted and has no other effect.
-No step is detected in the first cycle after reset.
+The step is detected in the cycle ``time_ns_i`` jumps, and first beats are
+held from the next cycle. A first beat accepted in the cycle of the jump has the
+new time but is metered in phase 1 against the old table, so its outcome can
+differ from serial application by whether the scrubber had visited its
+context. A time step detected while one is handled is counted and has no other
+effect. No step is detected in the first cycle after reset.
 
 Extended verdict
 ----------------
@@ -253,7 +269,16 @@ Bits        Field           Meaning
 127:119     reserved        0
 ==========  ==============  ====================================================
 
-An unmetered packet has A applied and B applied both zero and is green.
+Bits 69 to 71 copy the class entry (``A_EN``, ``B_EN`` and ``B_EN`` with
+``B_PACER``) for every metered packet, dropped or not, and are zero for an
+unmetered packet, which is green. The not-keyed flag is set for every frame the
+engine did not key, metered or not.
+
+The delay counts from the packet's first-beat time on ``s_pkt``. Order of
+release is kept among the packets of one flow that meet the same pacer. Software
+must therefore give every class that one flow can reach the same pacer profile,
+or none, because a packet of a class without a pacer is not held behind the
+flow's paced backlog.
 
 Engine registers
 ----------------
@@ -294,8 +319,12 @@ Offset    Name                Access  Reset        Description
 0x13C     PVD_OUT             RO      0            extended verdicts sent
 ========  ==================  ======  ===========  ===================================
 
-Counters are 32 bits wide and wrap, count every extended verdict by its colour
-whether dropped or not (an unmetered packet is green), count an event at most
+Counters are 32 bits wide and wrap. ``PKTS_*``, ``BYTES_*`` and ``PVD_OUT``
+count at the transfer on ``m_pvd``, by colour whether dropped or not (an
+unmetered packet is green). The other packet counters count when the packet is
+metered. ``IN_STALLS`` counts every such cycle once INIT_DONE is high, also
+while a time step is handled and while a verdict waits for its frame's last
+beat. Counters count an event at most
 four cycles after it happens, and return the old count to a read in the same
 cycle as an increment. Byte counters add the saturated length L.
 
