@@ -141,22 +141,43 @@ void Engine::clear_table() {
 }
 
 // STREAMS
-void Engine::first_beat(uint64_t time_ns) { open_ = Open{time_ns, ctrl_, epoch_}; }
+void Engine::first_beat(uint64_t time_ns) { open_ = Open{time_ns, ctrl_, epoch_, false}; }
 
 void Engine::last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser) {
   if (!open_) return;
   Record record = make_record(bytes, tuser, open_->ctrl, open_->time_ns);
   record.id = next_id_++;
   record.epoch = open_->epoch;
+  record.unsure = open_->unsure;
   open_.reset();
   counters_[kNotKeyed] += !record.keyed;
   counters_[kLenSat] += record.saturated;
   records_.push_back(record);
 }
 
-void Engine::time_step() {
+void Engine::time_step(bool first_beat_now) {
+  if (first_beat_now) {
+    if (open_)
+      open_->unsure = true;
+    else if (!records_.empty())
+      records_.back().unsure = true;
+  }
   ++epoch_;
   ++counters_[kTimeSteps];
+}
+
+void Engine::settle(const Extended &expected, const Extended &observed) {
+  const unsigned before = unsigned(expected.colour);
+  const unsigned after = unsigned(observed.colour);
+  if (before < 3 && after < 3) {
+    --counters_[kPktsGreen + before];
+    counters_[kBytesGreen + before] -= expected.length;
+    ++counters_[kPktsGreen + after];
+    counters_[kBytesGreen + after] += expected.length;
+  }
+  counters_[kDropRed] += (observed.cause == Cause::red) - (expected.cause == Cause::red);
+  counters_[kDropPace] += (observed.cause == Cause::pace) - (expected.cause == Cause::pace);
+  counters_[kShared] += observed.shared - expected.shared;
 }
 
 Snapshot Engine::snapshot(uint64_t verdict_data) const {
@@ -171,6 +192,7 @@ std::optional<Extended> Engine::verdict(uint64_t data) {
   if (records_.empty()) return std::nullopt;
   const Record record = records_.front();
   records_.pop_front();
+  last_unsure_ = record.unsure;
   if (record.epoch != table_epoch_) {
     clear_table();
     table_epoch_ = record.epoch;

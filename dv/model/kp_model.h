@@ -103,6 +103,7 @@ struct Record {
   uint32_t tag = 0;
   uint64_t now = 0;    // TAT units, not wrapped
   uint64_t epoch = 0;  // time steps seen before the first beat
+  bool unsure = false; // first beat in the cycle of a time step
 };
 
 // Length, key, set and tag of one frame. `bytes` holds the frame up to its
@@ -179,7 +180,12 @@ class Engine {
 
   // A time step seen at time_ns_i: frames whose first beat came before or
   // in this cycle are metered on the old table, later ones on a cleared one.
-  void time_step();
+  // A first beat in the jump cycle may find its context scrubbed or not, so
+  // its colour, drop, delay and shared flag are left open.
+  void time_step(bool first_beat_now);
+  bool last_unsure() const { return last_unsure_; }
+  // The observed outcome of an open packet replaces the model's in the counters
+  void settle(const Extended &expected, const Extended &observed);
 
   // APB, at the cycle its access phase completes
   ApbAnswer apb_read(uint16_t addr, uint64_t cycle, bool counters_settled);
@@ -214,6 +220,7 @@ class Engine {
     uint64_t time_ns = 0;
     uint32_t ctrl = 0;
     uint64_t epoch = 0;
+    bool unsure = false;
   };
 
   void clear_table();
@@ -232,6 +239,7 @@ class Engine {
   std::optional<Open> open_;
   std::deque<Record> records_;
   uint64_t next_id_ = 0;
+  bool last_unsure_ = false;
   uint64_t epoch_ = 0;        // time steps seen at the ports
   uint64_t table_epoch_ = 0;  // time steps applied to the table
 

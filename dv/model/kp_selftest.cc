@@ -406,7 +406,7 @@ void test_records() {
     engine.last_beat(ipv4_frame(flow, 1000), 0);
   }
   engine.first_beat(kT0 + 2);
-  engine.time_step();  // the third frame started before the step
+  engine.time_step(false);  // the third frame started before the step
   engine.last_beat(ipv4_frame(flow, 1000), 0);
   engine.first_beat(kT0 - 500000);
   engine.last_beat(ipv4_frame(flow, 1000), 0);

@@ -562,6 +562,7 @@ void Env::sample() {
   // Engine s_pkt
   const bool pkt_valid = dut.mon_pkt_tvalid_o;
   const bool pkt_ready = dut.mon_pkt_tready_o;
+  bool first_beat_now = false;
   if (pkt_valid && pkt_ready) {
     Source::Beat beat;
     for (unsigned w = 0; w < 8; ++w) beat.data[w] = dut.mon_pkt_tdata_o[w];
@@ -573,6 +574,7 @@ void Env::sample() {
       frame_user_ = beat.user;
       frame_bytes_.clear();
       model_.first_beat(time_ns_);
+      first_beat_now = true;
       timing_.push_back({});
       ++figures_.packets;
       if (!figures_.first_accept) figures_.first_accept = cycle_;
@@ -594,7 +596,8 @@ void Env::sample() {
   }
 
   // Time steps, after a first beat of this cycle
-  if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit)) model_.time_step();
+  if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit))
+    model_.time_step(first_beat_now);
   time_prev_ = time_ns_;
   time_prev_valid_ = cycle_ > release_cycle_;
 
@@ -607,7 +610,7 @@ void Env::sample() {
     if (!expected) {
       error("verdict 0x%016llx accepted before its frame's last beat", (unsigned long long)data);
     } else {
-      pvd_expected_.push_back({expected->pack(), vrd_seen_});
+      pvd_expected_.push_back({expected->pack(), vrd_seen_, model_.last_unsure()});
     }
     const uint64_t index = vrd_seen_ - timing_base_;
     if (index < timing_.size()) {
@@ -629,9 +632,23 @@ void Env::sample() {
     } else {
       const Expected want = pvd_expected_.front();
       pvd_expected_.pop_front();
-      if (words != want.words)
+      const kp::Extended model = kp::Extended::unpack(want.words);
+      if (want.unsure) {
+        // Outcome open: only the fields that do not depend on meter state are compared
+        kp::Extended masked = seen;
+        masked.colour = model.colour;
+        masked.drop = model.drop;
+        masked.cause = model.cause;
+        masked.delay = model.delay;
+        masked.shared = model.shared;
+        if (masked.pack() != want.words || seen.colour > kp::Colour::red)
+          error("packet %llu: extended verdict %s, model %s (outcome open)", (unsigned long long)want.id,
+                seen.text().c_str(), model.text().c_str());
+        model_.settle(model, seen);
+      } else if (words != want.words) {
         error("packet %llu: extended verdict %s, model %s", (unsigned long long)want.id, seen.text().c_str(),
-              kp::Extended::unpack(want.words).text().c_str());
+              model.text().c_str());
+      }
     }
     // Latency from the later of the verdict and the last beat, when m_pvd was ready
     if (!timing_.empty()) {

@@ -202,6 +202,7 @@ class Env {
   struct Expected {
     std::array<uint64_t, 2> words{};
     uint64_t id = 0;
+    bool unsure = false;
   };
   struct Timing {
     uint64_t last_cycle = 0;
