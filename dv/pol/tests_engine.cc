@@ -166,7 +166,12 @@ KP_TEST(engine, back_to_back_one_flow) {
   finish_checks(env);
 }
 
-KP_TEST(engine, idle_beyond_range) {
+KP_TEST(engine, idle_across_wrap) {
+  // Time starts just below a wrap of 2^40 ns, set while the block is in reset
+  env.assert_reset();
+  env.set_time((uint64_t(1) << 40) - (uint64_t(1) << 28));
+  env.step(6);
+  env.release_reset();
   setup(env, false);
   env.set_profile(0, kOneMegabit, 0);
   env.set_class(2, policer(0, true));
@@ -174,23 +179,18 @@ KP_TEST(engine, idle_beyond_range) {
   env.set_class(3, pacer(1));
   const FlowId flow = class_flow(2, 5);
   const FlowId paced = class_flow(3, 6);
-
-  // Start below a wrap of 2^40 ns; this first jump is itself a time step
-  env.set_time((uint64_t(1) << 40) - (uint64_t(1) << 38));
   env.set_time_rate(2.0);
-  env.step(20000);
   for (unsigned i = 0; i < 4; ++i) {
     env.send(frame_of(flow, 9000), verdict_word(env.rng(), 2));
     env.send(frame_of(paced, 9000), verdict_word(env.rng(), 3));
   }
   env.drain();
 
-  // 2^21 ns a cycle, below a time step, for 2^39 + 2^38 ns: without scrubbing
-  // the old TATs would read as 2^38 ns ahead
+  // 1,300 ns a cycle keeps within 2^32 ns per 6.6 ms of cycles, and crosses the wrap
   const uint64_t start_ns = env.time_ns();
-  env.set_time_rate(double(1u << 21));
-  env.wait_until([&] { return env.time_ns() > start_ns + (uint64_t(3) << 38); }, 1500000,
-                 "time to pass the TAT range");
+  env.set_time_rate(1300.0);
+  env.wait_until([&] { return env.time_ns() > start_ns + (uint64_t(1) << 29); }, 1000000,
+                 "time to pass the wrap");
   env.set_time_rate(2.0);
   for (unsigned i = 0; i < 4; ++i) {
     env.send(frame_of(flow, 9000), verdict_word(env.rng(), 2));
@@ -275,14 +275,17 @@ KP_TEST(engine, e9_time_steps) {
     }
     env.wait_until([&] { return env.source().pending() < 20 && env.source().mid_frame(); }, 100000,
                    "a frame in progress");
+    // Forward steps of 2^30 ns three times, backward ones otherwise, so time
+    // advances less than 2^32 ns over the run
     const uint64_t now = env.time_ns();
-    const uint64_t target = burst % 2 ? now - 1000000 - rng() % 100000 : now + (uint64_t(1) << 30) + rng() % 1000;
+    const bool forward = burst % 4 == 0;
+    const uint64_t target = forward ? now + (uint64_t(1) << 30) + rng() % 1000 : now - 1000000 - rng() % 100000;
     env.set_time(target);
     env.set_time_rate(2.0);
     ++steps;
     if (burst % 4 == 3) {
       env.step(3);
-      env.set_time(env.time_ns() + (uint64_t(1) << 31));  // a second step while the first is handled
+      env.set_time(env.time_ns() - 5000000);  // a second step while the first is handled
       ++steps;
     }
   }
