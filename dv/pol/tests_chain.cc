@@ -33,7 +33,8 @@ void rotation(Env &env, unsigned flows, unsigned rounds) {
   const size_t red = count_pvd(env, flows, is_red);
   const double share = double(red) / double(total - flows);
   env.figure("red_share_after_first_round", share);
-  env.expect(share > 0.3 && share < 0.7, "%.3f of the packets after the first round red, want about half", share);
+  // Flows on their own way are red half the time, flows on a shared pair more often
+  env.expect(share > 0.4, "%.3f of the packets after the first round red, want half or more", share);
   finish_checks(env);
 }
 
