@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vkp_tb_chain.h"
 #include "kt_model.h"
@@ -121,6 +122,7 @@ struct ApbPort {
     uint16_t addr = 0;
     uint32_t data = 0;
     uint8_t strb = 0xF;
+    uint8_t prot = 0;
   };
   std::deque<Op> queue;
   Op op;
@@ -151,6 +153,7 @@ Env::Env(const Options &options)
   context_->fatalOnError(true);
   dut_ = std::make_unique<Vkp_tb_chain>(context_.get(), "tb");
   engine_apb_ = std::make_unique<ApbPort>();
+  trace_ = std::getenv("KP_TRACE") != nullptr;
   top_apb_ = std::make_unique<ApbPort>();
 
   context_->assertOn(false);
@@ -392,9 +395,9 @@ void Env::check_counters() {
   for (unsigned i = 0; i < kp::kCounters; ++i) {
     const uint32_t value = read(uint16_t(kp::kRegPktsGreen + 4 * i));
     if (i == kp::kScrubInv) {
-      expect(value <= model_.contexts_started(), "SCRUB_INV %u above the %llu contexts ever started", value,
-             (unsigned long long)model_.contexts_started());
-      note("SCRUB_INV %u of %llu contexts started", value, (unsigned long long)model_.contexts_started());
+      expect(value <= model_.context_writes(), "SCRUB_INV %u above the %llu context writes", value,
+             (unsigned long long)model_.context_writes());
+      note("SCRUB_INV %u, %llu context writes", value, (unsigned long long)model_.context_writes());
     } else {
       expect(value == uint32_t(model_.counter(kp::Counter(i))), "%s %u, model %llu", names[i], value,
              (unsigned long long)model_.counter(kp::Counter(i)));
@@ -436,6 +439,12 @@ void Env::apb_drive(ApbPort &port) {
   if (port.state == ApbPort::State::idle && !port.queue.empty() && rst_n_) {
     port.op = port.queue.front();
     port.queue.pop_front();
+    // Unused write data and the protection bits are random but held for the transfer
+    if (!port.op.write) {
+      port.op.data = uint32_t(rng_());
+      port.op.strb = 0;
+    }
+    port.op.prot = uint8_t(rng_() & 7);
     port.state = ApbPort::State::setup;
   }
 }
@@ -497,9 +506,9 @@ void Env::drive() {
   dut.e_penable_i = e.state == ApbPort::State::access;
   dut.e_paddr_i = e.state == ApbPort::State::idle ? uint16_t(rng_() & 0xFFF) : e.op.addr;
   dut.e_pwrite_i = e.state == ApbPort::State::idle ? (rng_() & 1) : e.op.write;
-  dut.e_pwdata_i = e.state == ApbPort::State::idle || !e.op.write ? uint32_t(rng_()) : e.op.data;
-  dut.e_pstrb_i = e.state == ApbPort::State::idle ? (rng_() & 0xF) : (e.op.write ? e.op.strb : 0);
-  dut.e_pprot_i = rng_() & 7;
+  dut.e_pwdata_i = e.state == ApbPort::State::idle ? uint32_t(rng_()) : e.op.data;
+  dut.e_pstrb_i = e.state == ApbPort::State::idle ? (rng_() & 0xF) : e.op.strb;
+  dut.e_pprot_i = e.state == ApbPort::State::idle ? (rng_() & 7) : e.op.prot;
   const ApbPort &t = *top_apb_;
   dut.t_psel_i = t.state != ApbPort::State::idle;
   dut.t_penable_i = t.state == ApbPort::State::access;
@@ -574,6 +583,8 @@ void Env::sample() {
       frame_user_ = beat.user;
       frame_bytes_.clear();
       model_.first_beat(time_ns_);
+      if (trace_) std::printf("trace: cycle %llu first beat at %llu ns\n", (unsigned long long)cycle_,
+                              (unsigned long long)time_ns_);
       first_beat_now = true;
       timing_.push_back({});
       ++figures_.packets;
@@ -627,6 +638,7 @@ void Env::sample() {
     const std::array<uint64_t, 2> words = {uint64_t(dut.m_pvd_tdata_o[0]) | uint64_t(dut.m_pvd_tdata_o[1]) << 32,
                                            uint64_t(dut.m_pvd_tdata_o[2]) | uint64_t(dut.m_pvd_tdata_o[3]) << 32};
     const kp::Extended seen = kp::Extended::unpack(words);
+    if (trace_) std::printf("trace: cycle %llu m_pvd %s\n", (unsigned long long)cycle_, seen.text().c_str());
     if (pvd_expected_.empty()) {
       error("extended verdict %s without an accepted verdict", seen.text().c_str());
     } else {

@@ -227,6 +227,7 @@ class Env {
   uint64_t watchdog_ = 3000000;
   unsigned errors_ = 0;
   bool chained_ = true;
+  bool trace_ = false;  // KP_TRACE set: first beats and extended verdicts printed
 
   // reset
   bool rst_n_ = false;
