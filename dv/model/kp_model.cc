@@ -133,6 +133,7 @@ void Engine::reset() {
   shared_ = {};
   counters_ = {};
   contexts_started_ = 0;
+  context_writes_ = 0;
 }
 
 void Engine::clear_table() {
@@ -318,6 +319,7 @@ Extended Engine::meter(const Record &record, uint64_t verdict_data, const Snapsh
   }
 
   // Write back
+  ++context_writes_;
   context->valid = true;
   context->tat_a = changed_a ? tat_a : later(tat_a, now);
   context->tat_b = changed_b ? tat_b : later(tat_b, now);

@@ -202,6 +202,8 @@ class Engine {
   // State
   uint64_t counter(Counter which) const { return counters_[which]; }
   uint64_t contexts_started() const { return contexts_started_; }
+  // Context writes; a scrubbed context is valid again only after one of these
+  uint64_t context_writes() const { return context_writes_; }
   const Context &way(unsigned set, unsigned way) const { return table_[set * kWays + way]; }
   const Context &pair(unsigned cls) const { return shared_[cls]; }
   const Profile &profile(unsigned index) const { return profiles_[index]; }
@@ -248,6 +250,7 @@ class Engine {
   std::array<Context, kClasses> shared_{};
   std::array<uint64_t, kCounters> counters_{};
   uint64_t contexts_started_ = 0;
+  uint64_t context_writes_ = 0;
 };
 
 }  // namespace kp
