@@ -6,7 +6,6 @@ using namespace kp;
 
 namespace {
 
-constexpr uint64_t kT0 = 1000000;
 const uint32_t kOneMegabit = byte_time(64000, 21);  // 8,000 ns per byte
 const uint32_t kGigabit = byte_time(32768, 12);     // 8 ns per byte
 const uint32_t kHalfGigabit = byte_time(32768, 13); // 16 ns per byte
@@ -21,9 +20,10 @@ KP_TEST(engine, policer_1m_9000) {
   env.set_profile(1, kOneMegabit, 0);
   env.set_class(2, policer(1, true));
   const FlowId flow = class_flow(2, 1);
-  for (unsigned i = 0; i < 8; ++i) send_at(env, frame_of(flow, 9000), verdict_word(env.rng(), 2), kT0 + 36000000ull * i);
+  const uint64_t t0 = env.time_ns() + 1000;  // ahead of the current time, no time step
+  for (unsigned i = 0; i < 8; ++i) send_at(env, frame_of(flow, 9000), verdict_word(env.rng(), 2), t0 + 36000000ull * i);
   for (unsigned i = 0; i < 8; ++i)
-    send_at(env, frame_of(flow, 1000), verdict_word(env.rng(), 2), kT0 + 300000000ull + 4000000ull * i);
+    send_at(env, frame_of(flow, 1000), verdict_word(env.rng(), 2), t0 + 300000000ull + 4000000ull * i);
   env.drain();
   // Every other frame conforms
   env.expect(count_pvd(env, 0, is_red) == 8, "%zu red of 16, want 8", count_pvd(env, 0, is_red));
@@ -38,7 +38,8 @@ KP_TEST(engine, two_rate_boundaries) {
   env.set_class(7, two_rate(4, 5, false));
   const FlowId flow = class_flow(7, 3);
   const uint64_t offsets[] = {0, 300, 1099, 1100, 2200, 3799};
-  for (uint64_t offset : offsets) send_at(env, frame_of(flow, 100), verdict_word(env.rng(), 7), kT0 + offset);
+  const uint64_t t0 = env.time_ns() + 1000;  // ahead of the current time, no time step
+  for (uint64_t offset : offsets) send_at(env, frame_of(flow, 100), verdict_word(env.rng(), 7), t0 + offset);
   env.drain();
   const Colour want[] = {Colour::green, Colour::yellow, Colour::red, Colour::green, Colour::green, Colour::yellow};
   for (size_t i = 0; i < env.pvd_log().size() && i < 6; ++i)
@@ -54,7 +55,8 @@ KP_TEST(engine, pacer_horizon) {
   env.set_class(3, pacer(2));
   const FlowId flow = class_flow(3, 0);
   const uint64_t offsets[] = {0, 10, 10, 500, 1499, 1500};
-  for (uint64_t offset : offsets) send_at(env, frame_of(flow, 125), verdict_word(env.rng(), 3), kT0 + offset);
+  const uint64_t t0 = env.time_ns() + 1000;  // ahead of the current time, no time step
+  for (uint64_t offset : offsets) send_at(env, frame_of(flow, 125), verdict_word(env.rng(), 3), t0 + offset);
   env.drain();
   const uint32_t delays[] = {0, 990, 1990, 2500, 0, 2500};
   for (size_t i = 0; i < env.pvd_log().size() && i < 6; ++i)
@@ -86,12 +88,13 @@ KP_TEST(engine, e5_red_through_pacer) {
   env.set_profile(1, kHalfGigabit, 100000);
   env.set_class(5, policed_pacer(0, 1, false));
   const FlowId flow = class_flow(5, 9);
-  for (unsigned i = 0; i < 24; ++i) send_at(env, frame_of(flow, 100), verdict_word(env.rng(), 5), kT0 + 800ull * i);
+  const uint64_t t0 = env.time_ns() + 1000;  // ahead of the current time, no time step
+  for (unsigned i = 0; i < 24; ++i) send_at(env, frame_of(flow, 100), verdict_word(env.rng(), 5), t0 + 800ull * i);
   env.drain();
   uint64_t last_release = 0;
   for (size_t i = 0; i < env.pvd_log().size(); ++i) {
     const Extended &e = env.pvd_log()[i];
-    const uint64_t release = kT0 + 800ull * i + e.delay;
+    const uint64_t release = t0 + 800ull * i + e.delay;
     env.expect(!e.drop, "packet %zu dropped", i);
     env.expect(i == 0 || release == last_release + 1600, "packet %zu released at %llu, previous %llu", i,
                (unsigned long long)release, (unsigned long long)last_release);
@@ -124,10 +127,11 @@ KP_TEST(engine, e3_unmetered_then_pacer) {
   env.set_profile(0, kGigabit, 1000000);
   env.set_class(1, pacer(0));
   const FlowId busy = class_flow(1, 100);
-  for (unsigned i = 0; i < 20; ++i) send_at(env, frame_of(busy, 1500), verdict_word(env.rng(), 1), kT0);
+  const uint64_t t0 = env.time_ns() + 1000;  // ahead of the current time, no time step
+  for (unsigned i = 0; i < 20; ++i) send_at(env, frame_of(busy, 1500), verdict_word(env.rng(), 1), t0);
   const FlowId quiet = class_flow(1, 200);
-  send_at(env, frame_of(quiet, 1500), verdict_word(env.rng(), 0), kT0 + 10);
-  send_at(env, frame_of(quiet, 1500), verdict_word(env.rng(), 1), kT0 + 20);
+  send_at(env, frame_of(quiet, 1500), verdict_word(env.rng(), 0), t0 + 10);
+  send_at(env, frame_of(quiet, 1500), verdict_word(env.rng(), 1), t0 + 20);
   env.drain();
   if (env.pvd_log().size() == 22) {
     const Extended &none = env.pvd_log()[20];
