@@ -267,6 +267,9 @@ void Env::release_reset() {
   vrd_seen_ = 0;
   last_seen_ = 0;
   pvd_seen_ = 0;
+  surely_ = {};
+  maybe_ = {};
+  count_history_.clear();
   model_.reset();
 }
 
@@ -411,8 +414,8 @@ void Env::clear_figures() {
 
 void Env::finish() {
   if (rst_n_ && !in_reset()) {
-    std::printf("summary: %llu extended verdicts checked, %llu cycles\n", (unsigned long long)pvd_seen_,
-                (unsigned long long)cycle_);
+    std::printf("summary: %llu extended verdicts checked, %llu cycles, %llu counter reads in traffic\n",
+                (unsigned long long)pvd_seen_, (unsigned long long)cycle_, (unsigned long long)bounded_reads_);
   }
 }
 
@@ -550,6 +553,7 @@ bool Env::apb_sample(ApbPort &port, bool engine) {
       if (!result.slverr && (result.data & answer.mask) != (answer.data & answer.mask))
         error("APB read 0x%03x: 0x%08x, model 0x%08x (mask 0x%08x)", op.addr, result.data, answer.data,
               answer.mask);
+      if (!settled && !result.slverr) check_counter_bounds(op.addr, result.data);
     }
   } else if (port.op.write && result.slverr) {
     error("kt_top APB write 0x%03x got PSLVERR", port.op.addr);
@@ -607,8 +611,11 @@ void Env::sample() {
   }
 
   // Time steps, after a first beat of this cycle
-  if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit))
+  if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit)) {
     model_.time_step(first_beat_now);
+    ++surely_[kp::kTimeSteps];
+    ++maybe_[kp::kTimeSteps];
+  }
   time_prev_ = time_ns_;
   time_prev_valid_ = cycle_ > release_cycle_;
 
@@ -622,6 +629,7 @@ void Env::sample() {
       error("verdict 0x%016llx accepted before its frame's last beat", (unsigned long long)data);
     } else {
       pvd_expected_.push_back({expected->pack(), vrd_seen_, model_.last_unsure()});
+      count_packet(maybe_, *expected, true, false);
     }
     const uint64_t index = vrd_seen_ - timing_base_;
     if (index < timing_.size()) {
@@ -678,6 +686,8 @@ void Env::sample() {
       pvd_cycles_.push_back(cycle_);
     }
     model_.add_pvd_out();
+    count_packet(surely_, seen, true, true);
+    count_packet(maybe_, seen, false, true);
     ++pvd_seen_;
     last_activity_ = cycle_;
   }
@@ -711,14 +721,51 @@ void Env::sample() {
     const bool vrd_stall = vrd_valid && !vrd_ready;
     figures_.pkt_stalls += pkt_stall;
     figures_.vrd_stalls += vrd_stall;
-    if (pkt_stall || vrd_stall) model_.add_in_stall();
+    if (pkt_stall || vrd_stall) {
+      model_.add_in_stall();
+      ++surely_[kp::kInStalls];
+      ++maybe_[kp::kInStalls];
+    }
   }
 
   check_stable();
+  count_history_.emplace_back(surely_, maybe_);
+  if (count_history_.size() > 6) count_history_.pop_front();
 
   // Source handshakes
   if (rx_valid_ && dut.rx_tready_o) rx_.accepted();
   if (direct_valid_ && pkt_ready) direct_.accepted();
+}
+
+// COUNTER BOUNDS
+void Env::count_packet(Counts &counts, const kp::Extended &e, bool at_metering, bool at_transfer) {
+  if (at_transfer) {
+    const unsigned colour = std::min(unsigned(e.colour), 2u);
+    ++counts[kp::kPktsGreen + colour];
+    counts[kp::kBytesGreen + colour] += e.length;
+    ++counts[kp::kPvdOut];
+  }
+  if (at_metering) {
+    counts[kp::kDropRed] += e.cause == kp::Cause::red;
+    counts[kp::kDropPace] += e.cause == kp::Cause::pace;
+    counts[kp::kShared] += e.shared;
+    counts[kp::kUnmetered] += !e.a_applied && !e.b_applied;
+    counts[kp::kNotKeyed] += e.not_keyed;
+    counts[kp::kLenSat] += e.length_saturated;
+  }
+}
+
+// A read in cycle c sees every event up to c - 5 and none after c - 1
+void Env::check_counter_bounds(uint16_t addr, uint32_t value) {
+  if (addr < kp::kRegPktsGreen || addr > kp::kRegPvdOut || count_history_.size() < 6) return;
+  const unsigned index = (addr - kp::kRegPktsGreen) / 4;
+  if (index == kp::kScrubInv) return;
+  const uint64_t lower = count_history_[count_history_.size() - 5].first[index];
+  const uint64_t upper = count_history_.back().second[index];
+  ++bounded_reads_;
+  if (uint32_t(value - uint32_t(lower)) > upper - lower)
+    error("counter 0x%03x read %u in traffic, outside %llu to %llu", addr, value, (unsigned long long)lower,
+          (unsigned long long)upper);
 }
 
 // AXI4-Stream rules on the engine outputs

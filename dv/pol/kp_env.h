@@ -211,8 +211,12 @@ class Env {
     bool vrd_seen = false;
   };
 
+  using Counts = std::array<uint64_t, kp::kCounters>;
+
   void drive();
   void sample();
+  void count_packet(Counts &counts, const kp::Extended &e, bool at_metering, bool at_transfer);
+  void check_counter_bounds(uint16_t addr, uint32_t value);
   void apb_drive(ApbPort &port);
   bool apb_sample(ApbPort &port, bool engine);
   bool ready_now(const Ready &ready);
@@ -272,6 +276,13 @@ class Env {
   std::vector<uint64_t> pvd_cycles_;
   bool keep_log_ = true;
   uint64_t last_activity_ = 0;
+
+  // counter bounds for reads in traffic: events surely counted and maybe
+  // counted, one entry a cycle for the last six cycles
+  Counts surely_{};
+  Counts maybe_{};
+  std::deque<std::pair<Counts, Counts>> count_history_;
+  uint64_t bounded_reads_ = 0;
 
   // sinks
   Ready ready_pkt_;

@@ -375,6 +375,35 @@ KP_TEST(engine, e4_profile_between_words) {
   finish_checks(env);
 }
 
+// Counter reads back to back in traffic, each within the events of its last five cycles
+KP_TEST(engine, counters_in_traffic) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.set_profile(0, byte_time(41943, 9), 500);
+  env.set_profile(1, byte_time(41943, 10), 3000);
+  env.set_class(0, two_rate(0, 1, true));
+  env.set_class(1, policed_pacer(0, 1, false));
+  env.set_class(2, pacer(1));
+  env.set_time_rate(1e9 / 480e6);
+  env.ready_pvd(Ready::random(0.8));
+  unsigned sent = 0;
+  const unsigned total = 4000;
+  const uint64_t end = env.cycle() + 200000;
+  while ((sent < total || !env.traffic_idle()) && env.cycle() < end) {
+    while (sent < total && env.source().pending() < 6) {
+      const unsigned cls = rng() % 4;
+      const Frame frame = rng() % 6 == 0 ? raw_frame(non_ip_frame(60 + rng() % 100))
+                                         : frame_of(class_flow(cls, rng() % 40), 60 + rng() % (rng() % 20 ? 300 : 17000));
+      env.send(frame, verdict_word(rng, cls));
+      ++sent;
+    }
+    if (env.apb_idle()) env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
+    env.step();
+  }
+  env.ready_pvd(Ready::always());
+  finish_checks(env);
+}
+
 // Random traffic, backpressure, writes and resets in mid-traffic
 KP_TEST(engine, random_direct) {
   std::mt19937_64 &rng = env.rng();
@@ -404,6 +433,8 @@ KP_TEST(engine, random_direct) {
       }
       if (env.apb_idle() && rng() % 50 == 0)
         env.post(true, uint16_t(kRegClass + 4 * (rng() % 16)), uint32_t(rng()) & 0xFFF);
+      else if (env.apb_idle() && rng() % 4 == 0)
+        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
       env.step();
       if (life < 2 && env.cycle() >= reset_at) break;  // reset in mid-traffic
     }
