@@ -101,12 +101,14 @@ std::string Extended::text() const {
 }
 
 // RECORDS
-Record make_record(const std::vector<uint8_t> &bytes, uint8_t tuser, uint32_t ctrl, uint64_t time_ns) {
+Record make_record(const std::vector<uint8_t> &bytes, uint8_t tuser, uint32_t ctrl, uint64_t time_ns,
+                   int keep_fault_beat) {
   Record record;
   record.saturated = bytes.size() > kMaxLength;
   record.length = unsigned(std::min<size_t>(bytes.size(), kMaxLength));
-  const kt::Parsed parsed = kt::parse_frame(bytes, -1, tuser, ctrl & 1, (ctrl >> 1) & 1);
-  record.keyed = parsed.keyed;
+  const kt::Parsed parsed = kt::parse_frame(bytes, keep_fault_beat, tuser, ctrl & 1, (ctrl >> 1) & 1);
+  record.keyed = parsed.keyed && !parsed.keep_fault_early;
+  record.key_open = parsed.keep_fault_unsure;
   if (record.keyed) {
     record.set = uint16_t(parsed.crc32 & (kSets - 1));
     record.tag = parsed.crc32c & 0xFFFFFF;
@@ -144,9 +146,10 @@ void Engine::clear_table() {
 // STREAMS
 void Engine::first_beat(uint64_t time_ns) { open_ = Open{time_ns, ctrl_, epoch_, false}; }
 
-void Engine::last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser) {
+void Engine::last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser, int keep_fault_beat) {
   if (!open_) return;
-  Record record = make_record(bytes, tuser, open_->ctrl, open_->time_ns);
+  Record record = make_record(bytes, tuser, open_->ctrl, open_->time_ns, keep_fault_beat);
+  last_key_open_ = record.key_open;
   record.id = next_id_++;
   record.epoch = open_->epoch;
   record.unsure = open_->unsure;

@@ -104,12 +104,14 @@ struct Record {
   uint64_t now = 0;    // TAT units, not wrapped
   uint64_t epoch = 0;  // time steps seen before the first beat
   bool unsure = false; // first beat in the cycle of a time step
+  bool key_open = false;  // keep fault where the parser may or may not have formed its record
 };
 
 // Length, key, set and tag of one frame. `bytes` holds the frame up to its
-// last kept lane, so its size is the unsaturated length.
+// last kept lane, so its size is the unsaturated length. keep_fault_beat is
+// the first beat with an illegal keep value, or -1.
 Record make_record(const std::vector<uint8_t> &bytes, uint8_t tuser, uint32_t ctrl,
-                   uint64_t time_ns);
+                   uint64_t time_ns, int keep_fault_beat = -1);
 
 // TAT units of a first-beat time. Values are kept unwrapped, so a difference
 // is the signed 46-bit difference of the hardware while both lie in range.
@@ -174,7 +176,8 @@ class Engine {
   // s_pkt
   void first_beat(uint64_t time_ns);
   // Last beat: frame bytes up to the last kept lane and the first beat's TUSER
-  void last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser);
+  void last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser, int keep_fault_beat = -1);
+  bool last_key_open() const { return last_key_open_; }
   // s_vrd: meters the oldest complete record. Empty when none is waiting.
   std::optional<Extended> verdict(uint64_t data);
 
@@ -242,6 +245,7 @@ class Engine {
   std::deque<Record> records_;
   uint64_t next_id_ = 0;
   bool last_unsure_ = false;
+  bool last_key_open_ = false;
   uint64_t epoch_ = 0;        // time steps seen at the ports
   uint64_t table_epoch_ = 0;  // time steps applied to the table
 

@@ -97,7 +97,7 @@ bool Source::offer(uint64_t cycle, std::mt19937_64 &rng, Beat &beat) {
     }
     current_.data[word] = value;
   }
-  current_.keep = tb::legal_keep(frame_, beat_);
+  current_.keep = int(beat_) == frame_.keep_beat ? frame_.keep_value : tb::legal_keep(frame_, beat_);
   current_.user = beat_ == 0 ? frame_.port : uint8_t(rng() & 3);
   current_.last = beat_ + 1 == frame_.beats();
   presenting_ = true;
@@ -586,6 +586,8 @@ void Env::sample() {
       in_frame_ = true;
       frame_user_ = beat.user;
       frame_bytes_.clear();
+      frame_beats_ = 0;
+      frame_fault_ = -1;
       model_.first_beat(time_ns_);
       if (trace_) std::printf("trace: cycle %llu first beat at %llu ns\n", (unsigned long long)cycle_,
                               (unsigned long long)time_ns_);
@@ -595,11 +597,16 @@ void Env::sample() {
       if (!figures_.first_accept) figures_.first_accept = cycle_;
       figures_.last_accept = cycle_;
     }
+    const bool legal = beat.last ? beat.keep != 0 && (beat.keep & (beat.keep + 1)) == 0 : beat.keep == 0xFFFFFFFFu;
+    if (!legal && frame_fault_ < 0) frame_fault_ = int(frame_beats_);
+    ++frame_beats_;
     const unsigned lanes = beat.last ? kept_lanes(beat.keep) : 32;
     for (unsigned lane = 0; lane < lanes; ++lane)
       frame_bytes_.push_back(uint8_t(beat.data[lane / 4] >> (8 * (lane % 4))));
     if (beat.last) {
-      model_.last_beat(frame_bytes_, frame_user_);
+      model_.last_beat(frame_bytes_, frame_user_, frame_fault_);
+      if (model_.last_key_open())
+        error("stimulus: a keep fault on beat %d may fall either side of the record", frame_fault_);
       in_frame_ = false;
       Timing &timing = timing_.back();
       timing.last_cycle = cycle_;

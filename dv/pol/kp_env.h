@@ -265,6 +265,8 @@ class Env {
   std::vector<uint8_t> frame_bytes_;
   bool in_frame_ = false;
   uint8_t frame_user_ = 0;
+  unsigned frame_beats_ = 0;
+  int frame_fault_ = -1;
   std::deque<Source::Beat> pkt_expected_;
   std::deque<Expected> pvd_expected_;
   std::deque<Timing> timing_;
