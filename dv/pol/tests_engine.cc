@@ -404,6 +404,62 @@ KP_TEST(engine, counters_in_traffic) {
   finish_checks(env);
 }
 
+// Keep faults: at or before the record the frame is not keyed, later ones are ignored
+KP_TEST(engine, keep_faults) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.set_profile(0, kOneMegabit, 20000);
+  env.set_class(5, policer(0, true));
+  env.set_time_rate(2.0);
+  unsigned faults = 0;
+  for (unsigned i = 0; i < 600; ++i) {
+    Frame frame = frame_of(class_flow(5, rng() % 12), 60 + rng() % (rng() % 3 ? 200 : 1200));
+    const unsigned beats = frame.beats();
+    const unsigned kind = rng() % 5;
+    uint32_t bad = uint32_t(rng());
+    if (bad == 0xFFFFFFFFu) bad = 0x7FFF7FFF;
+    if (kind == 1 && beats > 1) {
+      frame.keep_beat = 0;  // early
+      frame.keep_value = bad;
+    } else if (kind == 2 && beats > 8) {
+      frame.keep_beat = 7;  // after the sixth beat, so late
+      frame.keep_value = bad;
+    } else if (kind == 3 && beats > 8) {
+      frame.keep_beat = int(beats - 1);  // late, on the last beat
+      frame.keep_value = (bad | 0x3) & ~0x4u;
+    }
+    faults += frame.keep_beat >= 0;
+    env.send(frame, verdict_word(rng, 5));
+  }
+  env.drain();
+  env.expect(faults > 100, "only %u faulty frames", faults);
+  finish_checks(env);
+}
+
+// CTRL writes in traffic: each frame keys with the mode of its first beat
+KP_TEST(engine, ctrl_writes_in_traffic) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.set_profile(0, byte_time(41943, 9), 200);
+  env.set_class(3, policer(0, true));
+  env.set_time_rate(2.0833);
+  unsigned sent = 0;
+  const unsigned total = 3000;
+  const uint64_t end = env.cycle() + 200000;
+  while ((sent < total || !env.traffic_idle()) && env.cycle() < end) {
+    while (sent < total && env.source().pending() < 4) {
+      const FlowId flow = class_flow(3, rng() % 8);
+      const unsigned length = 60 + rng() % 100;
+      env.send(raw_frame(rng() & 1 ? ipv6_frame(flow, length) : ipv4_frame(flow, length), rng() & 3),
+               verdict_word(rng, 3));
+      ++sent;
+    }
+    if (env.apb_idle()) env.post(true, kRegCtrl, uint32_t(rng() & 3));
+    env.step(1 + (rng() % 8 == 0));
+  }
+  finish_checks(env);
+}
+
 // Random traffic, backpressure, writes and resets in mid-traffic
 KP_TEST(engine, random_direct) {
   std::mt19937_64 &rng = env.rng();
