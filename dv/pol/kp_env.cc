@@ -216,6 +216,7 @@ void Env::step(uint64_t cycles) {
     if (cycle_ >= watchdog_) throw Abort{"watchdog expired at cycle " + std::to_string(cycle_)};
     drive();
     dut_->eval();
+    if (!chained_ && rst_n_) check_ready_independent();
     sample();
     context_->timeInc(1);
     dut_->clk_i = 1;
@@ -583,6 +584,9 @@ void Env::sample() {
     beat.user = dut.mon_pkt_tuser_o;
     beat.last = dut.mon_pkt_tlast_o;
     if (!in_frame_) {
+      const uint64_t outstanding = timing_base_ + timing_.size() - vrd_seen_;
+      records_max_ = std::max(records_max_, outstanding + 1);
+      if (outstanding >= 32) error("first beat accepted with %llu records waiting for verdicts", (unsigned long long)outstanding);
       in_frame_ = true;
       frame_user_ = beat.user;
       frame_bytes_.clear();
@@ -742,6 +746,23 @@ void Env::sample() {
   // Source handshakes
   if (rx_valid_ && dut.rx_tready_o) rx_.accepted();
   if (direct_valid_ && pkt_ready) direct_.accepted();
+}
+
+// Neither input ready may follow its valid: both valids flipped, readies compared
+void Env::check_ready_independent() {
+  Vkp_tb_chain &dut = *dut_;
+  const bool pkt_ready = dut.mon_pkt_tready_o;
+  const bool vrd_ready = dut.mon_vrd_tready_o;
+  dut.d_pkt_tvalid_i = !dut.d_pkt_tvalid_i;
+  dut.d_vrd_tvalid_i = !dut.d_vrd_tvalid_i;
+  dut.eval();
+  const bool pkt_flipped = dut.mon_pkt_tready_o;
+  const bool vrd_flipped = dut.mon_vrd_tready_o;
+  dut.d_pkt_tvalid_i = !dut.d_pkt_tvalid_i;
+  dut.d_vrd_tvalid_i = !dut.d_vrd_tvalid_i;
+  dut.eval();
+  if (pkt_flipped != pkt_ready || vrd_flipped != vrd_ready)
+    error("s_pkt_tready_o or s_vrd_tready_o depends on its valid input");
 }
 
 // COUNTER BOUNDS

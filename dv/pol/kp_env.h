@@ -154,6 +154,7 @@ class Env {
   void set_verdict_early(bool on) { vrd_early_ = on; }
   bool traffic_idle() const;
   uint64_t pvd_seen() const { return pvd_seen_; }
+  uint64_t records_max() const { return records_max_; }  // records queued or being built, at most
   uint64_t pvd_expected() const { return model_.packets(); }
   const std::vector<kp::Extended> &pvd_log() const { return pvd_log_; }
   const std::vector<uint64_t> &pvd_cycles() const { return pvd_cycles_; }
@@ -217,6 +218,7 @@ class Env {
   void sample();
   void count_packet(Counts &counts, const kp::Extended &e, bool at_metering, bool at_transfer);
   void check_counter_bounds(uint16_t addr, uint32_t value);
+  void check_ready_independent();
   void apb_drive(ApbPort &port);
   bool apb_sample(ApbPort &port, bool engine);
   bool ready_now(const Ready &ready);
@@ -285,6 +287,7 @@ class Env {
   Counts maybe_{};
   std::deque<std::pair<Counts, Counts>> count_history_;
   uint64_t bounded_reads_ = 0;
+  uint64_t records_max_ = 0;
 
   // sinks
   Ready ready_pkt_;

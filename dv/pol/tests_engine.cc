@@ -287,6 +287,8 @@ KP_TEST(engine, e9_time_steps) {
     env.set_time(target);
     env.set_time_rate(2.0);
     ++steps;
+    env.step(2);
+    env.expect((env.read(kRegStatus) & kStatusStepBusy) != 0, "STATUS.STEP_BUSY low just after a time step");
     if (burst % 4 == 3) {
       env.step(3);
       env.set_time(env.time_ns() - 5000000);  // a second step while the first is handled
@@ -294,6 +296,7 @@ KP_TEST(engine, e9_time_steps) {
     }
   }
   env.drain();
+  env.wait_until([&] { return (env.read(kRegStatus) & kStatusStepBusy) == 0; }, 50000, "STATUS.STEP_BUSY to fall");
   env.expect(env.model().counter(kTimeSteps) == steps, "model saw %llu steps, the test made %u",
              (unsigned long long)env.model().counter(kTimeSteps), steps);
   finish_checks(env);
@@ -456,6 +459,26 @@ KP_TEST(engine, ctrl_writes_in_traffic) {
     }
     if (env.apb_idle()) env.post(true, kRegCtrl, uint32_t(rng() & 3));
     env.step(1 + (rng() % 8 == 0));
+  }
+  finish_checks(env);
+}
+
+// Verdicts held back: s_pkt takes first beats only while fewer than 32 records wait
+KP_TEST(engine, record_queue_limit) {
+  setup(env, false);
+  env.set_profile(0, kGigabit, 100000);
+  env.set_class(1, pacer(0));
+  env.set_time_rate(2.0);
+  std::mt19937_64 &rng = env.rng();
+  for (unsigned round = 0; round < 4; ++round) {
+    env.set_verdict_gap(1.0);
+    for (unsigned i = 0; i < 60; ++i) env.send(frame_of(class_flow(1, rng() % 5), 60 + rng() % 200), verdict_word(rng, 1));
+    env.step(3000);
+    env.figure("records_waiting_at_most", double(env.records_max()));
+    env.expect(env.records_max() == 32, "%llu records waited for verdicts at most, want the 32 of the queue",
+               (unsigned long long)env.records_max());
+    env.set_verdict_gap(round % 2 ? 0.5 : 0.0);
+    env.drain();
   }
   finish_checks(env);
 }
