@@ -91,7 +91,7 @@ int main(int argc, char **argv) {
   for (const std::string &name : wanted) {
     bool matched = false;
     for (const kp_tb::TestCase &test : tests) {
-      const bool in_all = name == "all" && test.group != "targets";
+      const bool in_all = name == "all" && test.group != "targets" && test.group != "accuracy";
       if (in_all || test.name == name || test.group == name) {
         matched = true;
         if (seen.insert(test.name).second) selected.push_back(&test);

@@ -6,25 +6,6 @@ KP_MODEL_SOURCES = $(addprefix $(ROOT)/dv/model/,kp_model.cc kp_frames.cc kp_gcr
 KP_MODEL_HEADERS = $(wildcard $(ROOT)/dv/model/*.h)
 KP_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(ROOT)/dv/model
 
-.PHONY: test-kp-model pol-rate-accuracy
-UNIT_TESTS += test-kp-model pol-rate-accuracy
-
-# MODEL
-$(POL_BUILD)/kp_selftest: $(ROOT)/dv/model/kp_selftest.cc $(KP_MODEL_SOURCES) $(KP_MODEL_HEADERS)
-	mkdir -p $(@D)
-	$(MODEL_CXX) $(KP_CXXFLAGS) -o $@ $< $(KP_MODEL_SOURCES)
-
-$(POL_BUILD)/kp_rate_accuracy: $(POL_DIR)/kp_rate_accuracy.cc $(KP_MODEL_SOURCES) $(KP_MODEL_HEADERS)
-	mkdir -p $(@D)
-	$(MODEL_CXX) $(KP_CXXFLAGS) -o $@ $< $(KP_MODEL_SOURCES)
-
-test-kp-model: $(POL_BUILD)/kp_selftest
-	$<
-
-# Model against the floating-point GCRA, 1 Mb/s to 100 Gb/s, 64 to 9,000 bytes
-pol-rate-accuracy: $(POL_BUILD)/kp_rate_accuracy
-	$<
-
 # HARNESS: kt_top chained to kt_pol_top, or kt_pol_top alone, from C++
 POL_F := $(ROOT)/rtl/kt_pol_top.f
 POL_TB_F := $(POL_BUILD)/chain.f
@@ -43,10 +24,22 @@ POL_VERILATE_FLAGS = --cc --exe --build -j 0 --assert --x-initial unique --x-ass
 POL_SIM_BIN := $(POL_BUILD)/sim/tb_pol
 POL_RUN_FLAGS = --seed $(SEED) --jobs $(POL_JOBS)
 
-.PHONY: test-pol pol-targets
-UNIT_TESTS += test-pol
+.PHONY: test-kp-model pol-rate-accuracy test-pol pol-targets
+UNIT_TESTS += test-kp-model pol-rate-accuracy test-pol
 
-# Both file lists share the common units, so each file is read once
+# MODEL
+$(POL_BUILD)/kp_selftest: $(ROOT)/dv/model/kp_selftest.cc $(KP_MODEL_SOURCES) $(KP_MODEL_HEADERS)
+	mkdir -p $(@D)
+	$(MODEL_CXX) $(KP_CXXFLAGS) -o $@ $< $(KP_MODEL_SOURCES)
+
+$(POL_BUILD)/kp_rate_accuracy: $(POL_DIR)/kp_rate_accuracy.cc $(KP_MODEL_SOURCES) $(KP_MODEL_HEADERS)
+	mkdir -p $(@D)
+	$(MODEL_CXX) $(KP_CXXFLAGS) -o $@ $< $(KP_MODEL_SOURCES)
+
+test-kp-model: $(POL_BUILD)/kp_selftest
+	$<
+
+# BUILD: both file lists share the common units, so each file is read once
 $(POL_TB_F): $(TOP_F) $(POL_F) $(POL_DIR)/unit.mk
 	mkdir -p $(@D)
 	cat $(TOP_F) $(POL_F) | awk '!seen[$$0]++' > $@
@@ -56,10 +49,18 @@ $(POL_SIM_BIN): $(POL_TB_F) $(POL_RTL) $(POL_SOURCES) $(POL_HEADERS)
 	mkdir -p $(@D)
 	$(SIM_VERILATE) $(POL_VERILATE_FLAGS) -Mdir $(@D)
 
+# RUNS
 test-pol: $(POL_SIM_BIN)
 	mkdir -p $(POL_BUILD)/run-sim
 	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-sim $(POL_TESTS)
 
+# Model, then the engine through the harness, against the floating-point GCRA
+pol-rate-accuracy: $(POL_BUILD)/kp_rate_accuracy $(POL_SIM_BIN)
+	$<
+	mkdir -p $(POL_BUILD)/run-accuracy
+	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-accuracy accuracy
+
+# Line rate behind kt_top: input stalls and extended-verdict latency
 pol-targets: $(POL_SIM_BIN)
 	mkdir -p $(POL_BUILD)/run-targets
 	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-targets targets
