@@ -302,6 +302,62 @@ KP_TEST(engine, e9_time_steps) {
   finish_checks(env);
 }
 
+// Time steps at random cycles, first beats in the jump cycle among them. Time
+// starts at a PTP-like value, set in reset, and only steps backwards.
+KP_TEST(engine, e9_steps_random) {
+  env.assert_reset();
+  env.set_time(1700000000000000000ull);
+  env.step(6);
+  env.release_reset();
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.set_profile(0, byte_time(41943, 11), 2000);
+  env.set_profile(1, byte_time(41943, 12), 200000);
+  env.set_class(1, two_rate(0, 1, false));
+  env.set_class(2, policed_pacer(0, 1, true));
+  env.ready_pvd(Ready::random(0.7));
+  env.set_time_rate(2.0833);
+  unsigned sent = 0, steps = 0;
+  const unsigned total = 2000;
+  const uint64_t end = env.cycle() + 600000;
+  while ((sent < total || !env.traffic_idle()) && env.cycle() < end) {
+    while (sent < total && env.source().pending() < 6) {
+      const unsigned cls = 1 + rng() % 2;
+      env.send(frame_of(class_flow(cls, rng() % 10), 60 + rng() % 120), verdict_word(rng, cls));
+      ++sent;
+    }
+    if (sent < total && rng() % 1500 == 0) {
+      env.set_time(env.time_ns() - 100000 - rng() % 100000);
+      env.set_time_rate(2.0833);
+      ++steps;
+    }
+    env.step();
+  }
+  env.expect(steps >= 4, "only %u time steps", steps);
+  env.ready_pvd(Ready::always());
+  finish_checks(env);
+}
+
+// Time within 2^29 ns of the top of its 64-bit range advances without a step
+KP_TEST(engine, time_near_top) {
+  env.assert_reset();
+  env.set_time(~uint64_t(0) - (uint64_t(1) << 28));
+  env.set_time_rate(2.0833);
+  env.step(6);
+  env.release_reset();
+  setup(env, false);
+  env.set_profile(0, byte_time(41943, 11), 2000);
+  env.set_class(1, policer(0, false));
+  for (unsigned i = 0; i < 400; ++i) env.send(frame_of(class_flow(1, i % 7), 100), verdict_word(env.rng(), 1));
+  env.wait_until([&] { return env.pvd_seen() == 400; }, 100000, "400 extended verdicts");
+  const uint32_t status = env.read(kRegStatus);
+  const uint32_t steps = env.read(kRegTimeSteps);
+  env.expect((status & kStatusStepBusy) == 0, "STATUS.STEP_BUSY high without a time step");
+  env.expect(steps == env.model().counter(kTimeSteps), "TIME_STEPS %u, want %llu", steps,
+             (unsigned long long)env.model().counter(kTimeSteps));
+  if (env.pvd_seen() == 400) finish_checks(env);
+}
+
 // E2: a long m_pvd stall with small tolerances while scrubbing runs
 KP_TEST(engine, e2_stall_with_scrub) {
   setup(env, false);
