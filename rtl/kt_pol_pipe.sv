@@ -1,0 +1,723 @@
+// Policer pipeline: slot issue, set bypass, lookup, metering, scrubbing and sweeps.
+`include "kt_assert.svh"
+
+module kt_pol_pipe
+  import kt_pkg::*;
+  import kt_pol_pkg::*;
+(
+  input logic        clk_i,
+  input logic        rst_ni,
+  input logic [63:0] time_ns_i,
+
+  // Rate unit
+  input  logic                  op_valid_i,
+  input  kp_op_t                op_i,
+  output logic                  op_ready_o,
+  input  logic                  held_valid_i,
+  input  logic   [KP_TAT_W-1:0] held_now_i,
+
+  // Join
+  input logic                oldest_valid_i,
+  input logic [KP_TAT_W-1:0] oldest_now_i,
+  input logic                join_empty_i,
+
+  // Registers
+  input logic [KP_TOL_W-1:0] max_tol_i,
+
+  // Holds on the inputs
+  output logic hold_first_o,
+  output logic hold_rate_o,
+
+  // Flow table
+  output logic                     tbl_rd_o,
+  output logic      [KP_SET_W-1:0] tbl_rd_set_o,
+  input  kp_entry_t [ KP_WAYS-1:0] tbl_entries_i,
+  output logic                     tbl_wr_o,
+  output logic      [KP_SET_W-1:0] tbl_wr_set_o,
+  output logic      [ KP_WAYS-1:0] tbl_wr_ways_o,
+  output kp_entry_t [ KP_WAYS-1:0] tbl_entries_o,
+
+  // Output queue
+  input  logic    out_credit_i,
+  output logic    out_reserve_o,
+  output logic    out_push_o,
+  output kp_pvd_t out_pvd_o,
+
+  // Status
+  output logic    init_done_o,
+  output logic    step_busy_o,
+  output kp_evt_t evt_o
+);
+
+  localparam int unsigned Ctxs = KP_WAYS + 1;  // four ways and the shared pair
+  localparam int unsigned PairSel = KP_WAYS;
+  localparam int unsigned PairW = $clog2(KP_CLASSES);
+  localparam int unsigned DiffW = KP_TOL_W + KP_FRAC_W;  // a delay before the shift
+  localparam int unsigned RunW = $clog2(KP_FORCE_SCRUB + 1);
+  localparam int unsigned OutW = $clog2(KP_OUT_DEPTH + 1);
+  localparam int unsigned SweepW = KP_SET_W;
+  localparam logic [63:0] StepMax = 64'(1) << KP_STEP_LOG2;
+
+  typedef logic [KP_TAT_W-1:0] tat_t;
+
+  typedef enum logic [1:0] {
+    KIND_NONE  = 2'd0,
+    KIND_PKT   = 2'd1,
+    KIND_SCRUB = 2'd2
+  } op_kind_e;
+
+  typedef enum logic [1:0] {
+    ST_SWEEP = 2'd0,
+    ST_RUN   = 2'd1,
+    ST_DRAIN = 2'd2
+  } state_e;
+
+  // ---------------------------------------------------------------------------
+  // OP RECORD
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    op_kind_e            kind;
+    logic                metered;
+    logic                keyed;
+    logic                a_en;
+    logic                b_police;  // meter B as a peak policer
+    logic                b_pace;    // meter B as a pacer
+    logic                red_drop;
+    logic [KP_SET_W-1:0] set;
+    logic [KP_WAY_W-1:0] way;       // visited way of a scrub, chosen way of a packet
+    logic [KP_TAG_W-1:0] tag;
+    logic [PairW-1:0]    pair;
+    tat_t                now;       // scrub limit for a scrub visit
+    logic [KP_TOL_W-1:0] tol_a;
+    logic [KP_TOL_W-1:0] tol_b;
+    logic [KP_INC_W-1:0] inc_a;
+    logic [KP_INC_W-1:0] inc_b;
+    logic [KT_VRD_W-1:0] vrd;
+    logic [KP_LEN_W-1:0] len;
+    logic                len_sat;
+    // Lookup result, from c3
+    logic                use_pair;
+    logic                wr_way;
+    logic                wr_pair;
+  } op_t;
+
+  // ---------------------------------------------------------------------------
+  // SLOT PHASE AND STATE
+  // ---------------------------------------------------------------------------
+  logic   [       1:0] phase_q;
+  state_e              state_q;
+  logic                init_done_q;
+  logic   [SweepW-1:0] sweep_q;
+  logic                sweep_last;
+  logic                drained;
+  logic                step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
+    end
+  end
+
+  assign sweep_last = sweep_q == SweepW'(KP_SETS - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= ST_SWEEP;
+      init_done_q <= 1'b0;
+      sweep_q     <= '0;
+    end else begin
+      unique case (state_q)
+        ST_SWEEP: begin
+          sweep_q <= sweep_q + 1'b1;
+          if (sweep_last) begin
+            state_q     <= ST_RUN;
+            init_done_q <= 1'b1;
+          end
+        end
+        ST_RUN: begin
+          if (step) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (drained) begin
+            state_q <= ST_SWEEP;
+          end
+        end
+        default: state_q <= ST_SWEEP;
+      endcase
+    end
+  end
+
+  assign hold_first_o = state_q != ST_RUN;
+  assign hold_rate_o  = state_q == ST_SWEEP;
+  assign init_done_o  = init_done_q;
+  assign step_busy_o  = init_done_q && state_q != ST_RUN;
+
+  // ---------------------------------------------------------------------------
+  // TIME STEPS
+  // ---------------------------------------------------------------------------
+  // Both bounds are formed from the previous cycle's time, so a jump is seen
+  // in its own cycle with two compares and no subtract.
+  logic [63:0] time_prev_q;
+  logic [63:0] time_max_q;
+  logic        time_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_valid_q <= 1'b0;
+    end else begin
+      time_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    time_prev_q <= time_ns_i;
+    time_max_q  <= time_ns_i + StepMax;
+  end
+
+  assign step = time_valid_q && (time_ns_i < time_prev_q || time_ns_i > time_max_q);
+
+  // ---------------------------------------------------------------------------
+  // SCRUB REFERENCE TIME
+  // ---------------------------------------------------------------------------
+  // t_ref is taken at issue, and the largest tolerance comes off at c1
+  tat_t tref;
+
+  always_comb begin
+    if (held_valid_i) begin
+      tref = held_now_i;
+    end else if (oldest_valid_i) begin
+      tref = oldest_now_i;
+    end else begin
+      tref = {time_ns_i[KP_TAT_INT_W-1:0], KP_FRAC_W'(0)};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ISSUE (c0)
+  // ---------------------------------------------------------------------------
+  op_t                         op0_q;  // c1 to c3
+  // The profile fields are spent by c4 and are left for synthesis to remove
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                         op1_q;  // c4 to c6
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        slot_open;
+  logic                        scrub_forced;
+  logic                        pkt_issue;
+  logic                        scrub_issue;
+  logic                        op_metered;
+  logic        [     RunW-1:0] run_q;
+  logic        [KP_PAIR_W-1:0] scrub_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kt_verdict_t                 op_vrd;  // only the class selects the pair
+  /* verilator lint_on UNUSEDSIGNAL */
+  op_t                         issue_op;
+
+  assign slot_open     = phase_q == 2'd0 && state_q != ST_SWEEP;
+  assign scrub_forced  = run_q == RunW'(KP_FORCE_SCRUB) && state_q == ST_RUN;
+  assign pkt_issue     = slot_open && op_valid_i && out_credit_i && !scrub_forced;
+  assign scrub_issue   = slot_open && !pkt_issue && state_q == ST_RUN;
+  assign op_metered    = op_i.a.en || op_i.b.en;
+  assign op_vrd        = kt_verdict_t'(op_i.vrd);
+
+  assign op_ready_o    = pkt_issue;
+  assign out_reserve_o = pkt_issue;
+
+  always_comb begin
+    issue_op = '0;
+    if (pkt_issue) begin
+      issue_op.kind     = KIND_PKT;
+      issue_op.metered  = op_metered;
+      issue_op.keyed    = op_i.rec.keyed;
+      issue_op.a_en     = op_i.a.en;
+      issue_op.b_police = op_i.b.en && !op_i.cls.b_pacer;
+      issue_op.b_pace   = op_i.b.en && op_i.cls.b_pacer;
+      issue_op.red_drop = op_i.cls.red_drop;
+      issue_op.set      = op_i.rec.set;
+      issue_op.tag      = op_i.rec.tag;
+      issue_op.pair     = op_vrd.cls;
+      issue_op.now      = op_i.rec.now;
+      issue_op.tol_a    = op_i.a.tol;
+      issue_op.tol_b    = op_i.b.tol;
+      issue_op.inc_a    = op_i.a.en ? op_i.a.inc : '0;
+      issue_op.inc_b    = op_i.b.en ? op_i.b.inc : '0;
+      issue_op.vrd      = op_i.vrd;
+      issue_op.len      = op_i.rec.len;
+      issue_op.len_sat  = op_i.rec.len_sat;
+    end else if (scrub_issue) begin
+      issue_op.kind  = KIND_SCRUB;
+      issue_op.keyed = 1'b1;
+      issue_op.set   = scrub_q[KP_PAIR_W-1:KP_WAY_W];
+      issue_op.way   = scrub_q[KP_WAY_W-1:0];
+      issue_op.pair  = scrub_q[PairW-1:0];
+      issue_op.now   = tref;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q   <= '0;
+      scrub_q <= '0;
+    end else begin
+      if (scrub_issue) begin
+        run_q   <= '0;
+        scrub_q <= scrub_q + 1'b1;
+      end else if (pkt_issue && run_q != RunW'(KP_FORCE_SCRUB)) begin
+        run_q <= run_q + 1'b1;
+      end
+    end
+  end
+
+  assign tbl_rd_o     = (pkt_issue && op_metered && op_i.rec.keyed) || scrub_issue;
+  assign tbl_rd_set_o = pkt_issue ? op_i.rec.set : scrub_q[KP_PAIR_W-1:KP_WAY_W];
+
+  // ---------------------------------------------------------------------------
+  // SET VIEW (c1)
+  // ---------------------------------------------------------------------------
+  // Valid bit and tag come from the op one slot older when it writes the
+  // way, because its writeback lands after this op's read. That op decided
+  // at its c3, so its record holds the answer now. Its TATs follow at c2.
+  logic                  uses_table;
+  logic                  view_load;
+  logic [   KP_WAYS-1:0] view_valid_q;
+  logic [   KP_WAYS-1:0] view_match_q;
+  logic [   KP_WAYS-1:0] view_byp_q;
+  tat_t [   KP_WAYS-1:0] view_ta_q;
+  tat_t [   KP_WAYS-1:0] view_tb_q;
+  logic                  pair_valid_q;
+  logic                  pair_byp_q;
+  tat_t                  pair_ta_q;
+  tat_t                  pair_tb_q;
+  tat_t                  now_q;  // scrub limit for a scrub visit
+  tat_t                  now_inc_a_q;
+  tat_t                  now_inc_b_q;
+  logic [KP_CLASSES-1:0] pairs_valid_q;
+  tat_t [KP_CLASSES-1:0] pairs_ta_q;
+  tat_t [KP_CLASSES-1:0] pairs_tb_q;
+  logic                  older_pkt;
+
+  assign uses_table = op0_q.kind == KIND_SCRUB || (op0_q.kind == KIND_PKT && op0_q.metered);
+  assign view_load  = phase_q == 2'd1 && uses_table;
+  assign older_pkt  = op1_q.kind == KIND_PKT;
+
+  always_ff @(posedge clk_i) begin
+    if (view_load) begin
+      for (int w = 0; w < KP_WAYS; w++) begin
+        if (op1_q.wr_way && op1_q.set == op0_q.set && op1_q.way == KP_WAY_W'(w)) begin
+          view_valid_q[w] <= older_pkt;
+          view_match_q[w] <= op1_q.tag == op0_q.tag;
+          view_byp_q[w]   <= older_pkt;
+        end else begin
+          view_valid_q[w] <= tbl_entries_i[w].valid;
+          view_match_q[w] <= tbl_entries_i[w].tag == op0_q.tag;
+          view_byp_q[w]   <= 1'b0;
+        end
+        view_ta_q[w] <= tbl_entries_i[w].tat_a;
+        view_tb_q[w] <= tbl_entries_i[w].tat_b;
+      end
+      if (op1_q.wr_pair && op1_q.pair == op0_q.pair) begin
+        pair_valid_q <= older_pkt;
+        pair_byp_q   <= older_pkt;
+      end else begin
+        pair_valid_q <= pairs_valid_q[op0_q.pair];
+        pair_byp_q   <= 1'b0;
+      end
+      pair_ta_q <= pairs_ta_q[op0_q.pair];
+      pair_tb_q <= pairs_tb_q[op0_q.pair];
+      now_q       <= (op0_q.kind == KIND_SCRUB) ? op0_q.now - tat_t'({max_tol_i, KP_FRAC_W'(0)})
+                                                : op0_q.now;
+      now_inc_a_q <= op0_q.now + tat_t'(op0_q.inc_a);
+      now_inc_b_q <= op0_q.now + tat_t'(op0_q.inc_b);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DIFFERENCES (c2)
+  // ---------------------------------------------------------------------------
+  // The result of the op one slot older was registered at the end of c1 and
+  // replaces a bypassed way or pair here. This closes one flow's TAT loop in
+  // three cycles: difference, compare and choice, update.
+  tat_t            res_ta_q;
+  tat_t            res_tb_q;
+  logic            diff_load;
+  tat_t [Ctxs-1:0] ctx_ta;
+  tat_t [Ctxs-1:0] ctx_tb;
+  tat_t [Ctxs-1:0] tat_a_q;
+  tat_t [Ctxs-1:0] tat_b_q;
+  tat_t [Ctxs-1:0] d_a_q;
+  tat_t [Ctxs-1:0] d_b_q;
+  tat_t [Ctxs-1:0] sum_a_q;
+  tat_t [Ctxs-1:0] sum_b_q;
+
+  assign diff_load = phase_q == 2'd2 && uses_table;
+
+  always_comb begin
+    for (int w = 0; w < KP_WAYS; w++) begin
+      ctx_ta[w] = view_byp_q[w] ? res_ta_q : view_ta_q[w];
+      ctx_tb[w] = view_byp_q[w] ? res_tb_q : view_tb_q[w];
+    end
+    ctx_ta[PairSel] = pair_byp_q ? res_ta_q : pair_ta_q;
+    ctx_tb[PairSel] = pair_byp_q ? res_tb_q : pair_tb_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (diff_load) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        tat_a_q[c] <= ctx_ta[c];
+        tat_b_q[c] <= ctx_tb[c];
+        d_a_q[c]   <= ctx_ta[c] - now_q;
+        d_b_q[c]   <= ctx_tb[c] - now_q;
+        sum_a_q[c] <= ctx_ta[c] + tat_t'(op0_q.inc_a);
+        sum_b_q[c] <= ctx_tb[c] + tat_t'(op0_q.inc_b);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP (c3)
+  // ---------------------------------------------------------------------------
+  logic [Ctxs-1:0] above_a;  // d > 0
+  logic [Ctxs-1:0] above_b;
+  logic [Ctxs-1:0] conf_a;  // d <= tolerance
+  logic [Ctxs-1:0] conf_b;
+  logic [KP_WAYS-1:0] hit_vec;
+  logic [KP_WAYS-1:0] idle_vec;
+  logic [KP_WAY_W-1:0] hit_way, free_way, idle_way, pkt_way;
+  logic any_hit, any_free, any_idle;
+  logic [KP_TAT_W:0] lim_a, lim_b;
+
+  assign lim_a = (KP_TAT_W + 1)'({op0_q.tol_a, KP_FRAC_W'(0)});
+  assign lim_b = (KP_TAT_W + 1)'({op0_q.tol_b, KP_FRAC_W'(0)});
+
+  for (genvar c = 0; c < Ctxs; c++) begin : g_compare
+    assign above_a[c] = !d_a_q[c][KP_TAT_W-1] && d_a_q[c] != '0;
+    assign above_b[c] = !d_b_q[c][KP_TAT_W-1] && d_b_q[c] != '0;
+    assign conf_a[c]  = $signed({d_a_q[c][KP_TAT_W-1], d_a_q[c]}) <= $signed(lim_a);
+    assign conf_b[c]  = $signed({d_b_q[c][KP_TAT_W-1], d_b_q[c]}) <= $signed(lim_b);
+  end
+
+  assign hit_vec  = view_valid_q & view_match_q;
+  assign idle_vec = view_valid_q & ~above_a[KP_WAYS-1:0] & ~above_b[KP_WAYS-1:0];
+
+  always_comb begin
+    hit_way  = '0;
+    free_way = '0;
+    idle_way = '0;
+    any_hit  = 1'b0;
+    any_free = 1'b0;
+    any_idle = 1'b0;
+    for (int w = KP_WAYS - 1; w >= 0; w--) begin
+      if (hit_vec[w]) begin
+        hit_way = KP_WAY_W'(w);
+        any_hit = 1'b1;
+      end
+      if (!view_valid_q[w]) begin
+        free_way = KP_WAY_W'(w);
+        any_free = 1'b1;
+      end
+      if (idle_vec[w]) begin
+        idle_way = KP_WAY_W'(w);
+        any_idle = 1'b1;
+      end
+    end
+  end
+
+  assign pkt_way = any_hit ? hit_way : (any_free ? free_way : idle_way);
+
+  // Chosen context for the meter
+  typedef struct packed {
+    logic above;
+    logic conf;
+    tat_t tat;
+    tat_t sum;
+    logic [KP_DELAY_W-1:0] delay;  // d(TAT, now) in whole ns
+  } meter_in_t;
+
+  logic                    look_en;
+  logic                    look_pkt;
+  logic                    use_pair;
+  logic                    fresh;
+  logic                    scrub_way;
+  logic                    scrub_pair;
+  logic [    KP_WAY_W-1:0] look_way;
+  logic [$clog2(Ctxs)-1:0] sel;
+  logic [$clog2(Ctxs)-1:0] visit;
+  meter_in_t mtr_a_d, mtr_b_d, mtr_b_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  meter_in_t mtr_a_q;  // meter A never paces, so its difference is not used
+  /* verilator lint_on UNUSEDSIGNAL */
+  op_t       look_op;
+
+  assign look_en  = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
+  assign visit    = ($clog2(Ctxs))'(op0_q.way);
+  assign look_pkt = op0_q.kind == KIND_PKT && op0_q.metered;
+
+  always_comb begin
+    use_pair   = 1'b0;
+    fresh      = 1'b0;
+    look_way   = op0_q.way;
+    scrub_way  = 1'b0;
+    scrub_pair = 1'b0;
+    if (op0_q.kind == KIND_SCRUB) begin
+      scrub_way  = view_valid_q[op0_q.way] && !above_a[visit] && !above_b[visit];
+      scrub_pair = pair_valid_q && !above_a[PairSel] && !above_b[PairSel];
+    end else if (look_pkt) begin
+      if (!op0_q.keyed || !(any_hit || any_free || any_idle)) begin
+        use_pair = 1'b1;
+        fresh    = !pair_valid_q;
+      end else begin
+        look_way = pkt_way;
+        fresh    = !any_hit;
+      end
+    end
+    sel = use_pair ? ($clog2(Ctxs))'(PairSel) : ($clog2(Ctxs))'(look_way);
+  end
+
+  always_comb begin
+    mtr_a_d      = '0;
+    mtr_b_d      = '0;
+    mtr_a_d.conf = 1'b1;
+    mtr_b_d.conf = 1'b1;
+    if (!fresh) begin
+      mtr_a_d.above = above_a[sel];
+      mtr_a_d.conf  = conf_a[sel];
+      mtr_a_d.tat   = tat_a_q[sel];
+      mtr_a_d.sum   = sum_a_q[sel];
+      mtr_a_d.delay = d_a_q[sel][DiffW-1:KP_FRAC_W];
+      mtr_b_d.above = above_b[sel];
+      mtr_b_d.conf  = conf_b[sel];
+      mtr_b_d.tat   = tat_b_q[sel];
+      mtr_b_d.sum   = sum_b_q[sel];
+      mtr_b_d.delay = d_b_q[sel][DiffW-1:KP_FRAC_W];
+    end
+  end
+
+  always_comb begin
+    look_op          = op0_q;
+    look_op.way      = look_way;
+    look_op.use_pair = use_pair;
+    look_op.wr_way   = (look_pkt && !use_pair) || scrub_way;
+    look_op.wr_pair  = (look_pkt && use_pair) || scrub_pair;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (look_en) begin
+      mtr_a_q <= mtr_a_d;
+      mtr_b_q <= mtr_b_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // IN-FLIGHT RECORDS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op0_q <= '0;
+      op1_q <= '0;
+    end else if (phase_q == 2'd0) begin
+      op0_q <= issue_op;
+      op1_q <= look_op;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // METERING (c4)
+  // ---------------------------------------------------------------------------
+  logic                        meter_en;
+  logic                        drop_red;
+  logic                        drop_pace;
+  kp_colour_e                  colour;
+  tat_t                        new_ta;
+  tat_t                        new_tb;
+  logic       [KP_DELAY_W-1:0] delay;
+
+  assign meter_en = phase_q == 2'd1 && op1_q.kind == KIND_PKT;
+
+  kt_pol_meter u_meter (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .a_en_i     (op1_q.a_en),
+    .b_police_i (op1_q.b_police),
+    .b_pace_i   (op1_q.b_pace),
+    .red_drop_i (op1_q.red_drop),
+    .now_i      (op1_q.now),
+    .now_inc_a_i(now_inc_a_q),
+    .now_inc_b_i(now_inc_b_q),
+    .a_above_i  (mtr_a_q.above),
+    .a_conf_i   (mtr_a_q.conf),
+    .a_tat_i    (mtr_a_q.tat),
+    .a_sum_i    (mtr_a_q.sum),
+    .b_above_i  (mtr_b_q.above),
+    .b_conf_i   (mtr_b_q.conf),
+    .b_tat_i    (mtr_b_q.tat),
+    .b_sum_i    (mtr_b_q.sum),
+    .b_delay_i  (mtr_b_q.delay),
+    .colour_o   (colour),
+    .drop_red_o (drop_red),
+    .drop_pace_o(drop_pace),
+    .delay_o    (delay),
+    .tat_a_o    (new_ta),
+    .tat_b_o    (new_tb)
+  );
+
+  // Result, shared pairs and output record
+  kp_pvd_t pvd_d, pvd_q;
+  logic push_q;
+  logic wb_we_q;
+  logic wb_valid_q;
+  kp_evt_t evt_d, evt_q;
+
+  always_comb begin
+    pvd_d           = '0;
+    pvd_d.vrd       = op1_q.vrd;
+    pvd_d.len       = op1_q.len;
+    pvd_d.len_sat   = op1_q.len_sat;
+    pvd_d.not_keyed = !op1_q.keyed;
+    if (op1_q.metered) begin
+      pvd_d.result.colour    = colour;
+      pvd_d.result.drop      = drop_red || drop_pace;
+      pvd_d.result.cause     = drop_red ? KP_DROP_RED : (drop_pace ? KP_DROP_PACE : KP_DROP_NONE);
+      pvd_d.result.a_applied = op1_q.a_en;
+      pvd_d.result.b_applied = op1_q.b_police || op1_q.b_pace;
+      pvd_d.result.pacer     = op1_q.b_pace;
+      pvd_d.shared           = op1_q.use_pair;
+      pvd_d.delay            = delay;
+    end else begin
+      pvd_d.result.colour = KP_GREEN;
+      pvd_d.result.cause  = KP_DROP_NONE;
+    end
+  end
+
+  always_comb begin
+    evt_d           = '0;
+    evt_d.time_step = step;
+    if (meter_en) begin
+      evt_d.drop_red  = op1_q.metered && drop_red;
+      evt_d.drop_pace = op1_q.metered && drop_pace;
+      evt_d.shared    = op1_q.metered && op1_q.use_pair;
+      evt_d.unmetered = !op1_q.metered;
+      evt_d.not_keyed = !op1_q.keyed;
+    end
+    if (phase_q == 2'd1 && op1_q.kind == KIND_SCRUB) begin
+      evt_d.scrub_inv = {op1_q.wr_pair, op1_q.wr_way};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q        <= 1'b0;
+      wb_we_q       <= 1'b0;
+      evt_q         <= '0;
+      pairs_valid_q <= '0;
+    end else begin
+      push_q  <= meter_en;
+      wb_we_q <= phase_q == 2'd1 && op1_q.wr_way;
+      evt_q   <= evt_d;
+      if (state_q == ST_SWEEP) begin
+        pairs_valid_q <= '0;
+      end else if (phase_q == 2'd1 && op1_q.wr_pair) begin
+        pairs_valid_q[op1_q.pair] <= op1_q.kind == KIND_PKT;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meter_en) begin
+      pvd_q <= pvd_d;
+    end
+    if (meter_en && op1_q.metered) begin
+      res_ta_q <= new_ta;
+      res_tb_q <= new_tb;
+    end
+    if (phase_q == 2'd1) begin
+      wb_valid_q <= op1_q.kind == KIND_PKT;
+    end
+    if (meter_en && op1_q.wr_pair) begin
+      pairs_ta_q[op1_q.pair] <= new_ta;
+      pairs_tb_q[op1_q.pair] <= new_tb;
+    end
+  end
+
+  assign out_push_o = push_q;
+  assign out_pvd_o  = pvd_q;
+  assign evt_o      = evt_q;
+
+  // ---------------------------------------------------------------------------
+  // WRITEBACK (c5) AND SWEEP
+  // ---------------------------------------------------------------------------
+  kp_entry_t wb_entry;
+
+  always_comb begin
+    wb_entry       = '0;
+    wb_entry.valid = wb_valid_q;
+    if (wb_valid_q) begin
+      wb_entry.tag   = op1_q.tag;
+      wb_entry.tat_a = res_ta_q;
+      wb_entry.tat_b = res_tb_q;
+    end
+  end
+
+  always_comb begin
+    tbl_wr_o      = wb_we_q || state_q == ST_SWEEP;
+    tbl_wr_set_o  = op1_q.set;
+    tbl_wr_ways_o = KP_WAYS'(1) << op1_q.way;
+    tbl_entries_o = {KP_WAYS{wb_entry}};
+    if (state_q == ST_SWEEP) begin
+      tbl_wr_set_o  = sweep_q;
+      tbl_wr_ways_o = '1;
+      tbl_entries_o = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAIN
+  // ---------------------------------------------------------------------------
+  assign drained = join_empty_i && !held_valid_i && !op_valid_i && op0_q.kind == KIND_NONE
+                   && op1_q.kind == KIND_NONE && !push_q && !wb_we_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  logic [OutW-1:0] owed_q;
+  logic            look_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q      <= '0;
+      look_live_q <= 1'b0;
+    end else begin
+      owed_q      <= owed_q + OutW'(pkt_issue) - OutW'(push_q);
+      look_live_q <= diff_load;
+    end
+  end
+
+  `KT_ASSERT_ALWAYS(issue_phase, !(pkt_issue || scrub_issue) || phase_q == 2'd0)
+  `KT_ASSERT_ALWAYS(one_op_per_slot, !(pkt_issue && scrub_issue))
+  `KT_ASSERT_ALWAYS(no_issue_in_sweep, !(pkt_issue || scrub_issue) || state_q != ST_SWEEP)
+  `KT_ASSERT_ALWAYS(issue_with_credit, !pkt_issue || out_credit_i)
+  `KT_ASSERT_ALWAYS(ready_with_valid, !op_ready_o || op_valid_i)
+  `KT_ASSERT_ALWAYS(credits_bounded, owed_q <= OutW'(KP_OUT_DEPTH))
+  `KT_ASSERT_ALWAYS(push_owed, !push_q || owed_q != '0)
+  `KT_ASSERT_ALWAYS(wb_phase, !wb_we_q || phase_q == 2'd2)
+  `KT_ASSERT_ALWAYS(no_wb_in_sweep, !wb_we_q || state_q != ST_SWEEP)
+  `KT_ASSERT_ALWAYS(no_table_write_phase0, !tbl_wr_o || phase_q != 2'd0 || state_q == ST_SWEEP)
+  `KT_ASSERT_ALWAYS(push_phase, !push_q || phase_q == 2'd2)
+  `KT_ASSERT_ALWAYS(
+      one_way_per_flow,
+      !(look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed) || (hit_vec & (hit_vec - 1'b1)) == '0)
+  `KT_ASSERT_ALWAYS(scrub_only_in_run, !scrub_issue || state_q == ST_RUN)
+  `KT_ASSERT_KNOWN(ctrl_known, {op_ready_o, out_reserve_o, out_push_o, tbl_rd_o, tbl_wr_o,
+                                hold_first_o, hold_rate_o, init_done_o, step_busy_o})
+  `KT_ASSERT(result_known, out_push_o |-> !$isunknown(out_pvd_o))
+
+  `KT_COVER(hit_bypassed,
+            look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed && |(hit_vec & view_byp_q))
+  `KT_COVER(pair_bypassed, look_live_q && pair_byp_q)
+  `KT_COVER(shared_on_full_set, meter_en && op1_q.keyed && op1_q.use_pair)
+  `KT_COVER(scrub_clears_way, phase_q == 2'd1 && op1_q.kind == KIND_SCRUB && op1_q.wr_way)
+  `KT_COVER(forced_scrub, scrub_forced && op_valid_i && slot_open)
+
+endmodule
