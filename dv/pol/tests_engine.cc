@@ -574,7 +574,14 @@ KP_TEST(engine, random_direct) {
       if (life < 2 && env.cycle() >= reset_at) break;  // reset in mid-traffic
     }
     if (life < 2) {
-      env.reset(3 + rng() % 5);
+      // An ID read posted in reset starts in the first cycle after it
+      env.assert_reset();
+      env.step(3 + rng() % 5);
+      const unsigned early = env.post(false, kRegId);
+      env.release_reset();
+      env.wait_until([&] { return env.posted_done(early); }, 200, "the first APB access after reset");
+      env.expect(env.posted(early).data == kIdValue && !env.posted(early).slverr, "ID read after reset: 0x%08x",
+                 env.posted(early).data);
       continue;
     }
     env.expect(sent == total, "only %u of %u frames sent", sent, total);
