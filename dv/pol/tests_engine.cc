@@ -358,6 +358,33 @@ KP_TEST(engine, time_near_top) {
   if (env.pvd_seen() == 400) finish_checks(env);
 }
 
+// Idle flows that scrubbing may be visiting send pairs of frames: the second
+// frame must meet the debt of the first
+KP_TEST(engine, scrub_race) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.set_profile(0, kGigabit, 0);
+  env.set_profile(1, kGigabit, 4000);
+  env.set_class(1, policer(0, true));
+  env.set_class(2, pacer(1));
+  env.set_time_rate(2.0833);
+  env.ready_pvd(Ready::random(0.9));
+  unsigned sent = 0;
+  const unsigned total = 30000;
+  const uint64_t end = env.cycle() + 600000;
+  while ((sent < total || !env.traffic_idle()) && env.cycle() < end) {
+    while (sent < total && env.source().pending() < 8) {
+      const unsigned cls = 1 + rng() % 2;
+      const FlowId flow = class_flow(cls, rng() % 4000);
+      env.send(frame_of(flow, 64), verdict_word(rng, cls));
+      env.send(frame_of(flow, 64), verdict_word(rng, cls));
+      sent += 2;
+    }
+    env.step();
+  }
+  finish_checks(env);
+}
+
 // E2: a long m_pvd stall with small tolerances while scrubbing runs
 KP_TEST(engine, e2_stall_with_scrub) {
   setup(env, false);
