@@ -18,15 +18,14 @@ all: lint test elab
 # ---------------------------------------------------------------------------
 # LINT: both shipped builds (RAM on flops for simulation, RAM on macros)
 # ---------------------------------------------------------------------------
-lint: format-check
+lint: format-check lint-pol
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_top
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
 	$(SLANG) -q --top kt_top -f $(TOP_F)
 	$(SLANG) -q --top kt_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F)
 
-# The policer and pacing engine, kt_pol_top, in the same two builds. Kept out
-# of lint until every unit of the engine is in.
+# The policer and pacing engine, kt_pol_top, in the same two builds
 .PHONY: lint-pol
 lint-pol:
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(POL_TOP_F) --top-module kt_pol_top
@@ -55,7 +54,7 @@ lint-compile:
 # ---------------------------------------------------------------------------
 # ELAB: the design as synthesis reads it
 # ---------------------------------------------------------------------------
-elab:
+elab: elab-pol
 	$(ELAB_CMD) --top kt_top -f $(TOP_F)
 
 .PHONY: elab-pol
