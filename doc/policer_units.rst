@@ -70,6 +70,28 @@ The pipe also takes ``oldest_*`` and ``held_*`` to form ``t_ref``, the largest
 tolerance from the registers, ``empty_o`` of the join for the time-step drain,
 and drives ``hold_first_i`` of the join and ``hold_i`` of the rate unit.
 
+The pipe runs one op per slot on the timeline below, counted from the issue
+cycle c0.
+
+=====  =====  ==================================================================
+Cycle  Phase  Step
+=====  =====  ==================================================================
+c0     0      a packet op with a credit, or a scrub visit, issues and reads its
+              set
+c1     1      valid bit and tag of each way, from the RAM or from the op one
+              slot older when that op writes the way, and the shared pair
+c2     2      TATs of the ways and the pair, from the older op's result when
+              bypassed, then ``d(TAT, now)`` and ``TAT + inc`` for all five
+c3     0      tolerance compares, tag hit and way choice, or the scrub decision
+c4     1      colour, drop, delay and new TATs, shared pair written
+c5     2      way written back, result pushed to the output queue
+=====  =====  ==================================================================
+
+Only the op one slot older can still have a write outstanding when an op reads
+its set, so the bypass is one slot deep. One flow's TATs go round difference,
+compare and update in three cycles. The reset and time-step sweeps write four
+ways of one set per cycle, 4,096 cycles in all.
+
 Events
 ------
 
