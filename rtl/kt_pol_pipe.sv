@@ -436,24 +436,26 @@ module kt_pol_pipe
     logic [KP_DELAY_W-1:0] delay;  // d(TAT, now) in whole ns
   } meter_in_t;
 
-  logic                    look_en;
-  logic                    look_pkt;
-  logic                    use_pair;
-  logic                    fresh;
-  logic                    scrub_way;
-  logic                    scrub_pair;
-  logic [    KP_WAY_W-1:0] look_way;
-  logic [$clog2(Ctxs)-1:0] sel;
-  logic [$clog2(Ctxs)-1:0] visit;
+  logic                look_en;
+  logic                look_pkt;
+  logic                use_pair;
+  logic                fresh;
+  logic                scrub_way;
+  logic                scrub_pair;
+  logic [KP_WAY_W-1:0] look_way;
+  logic [    Ctxs-1:0] sel;
+  logic [ KP_WAYS-1:0] way_above_a;
+  logic [ KP_WAYS-1:0] way_above_b;
   meter_in_t mtr_a_d, mtr_b_d, mtr_b_q;
   /* verilator lint_off UNUSEDSIGNAL */
   meter_in_t mtr_a_q;  // meter A never paces, so its difference is not used
   /* verilator lint_on UNUSEDSIGNAL */
   op_t       look_op;
 
-  assign look_en  = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
-  assign visit    = ($clog2(Ctxs))'(op0_q.way);
+  assign look_en = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
   assign look_pkt = op0_q.kind == KIND_PKT && op0_q.metered;
+  assign way_above_a = above_a[KP_WAYS-1:0];
+  assign way_above_b = above_b[KP_WAYS-1:0];
 
   always_comb begin
     use_pair   = 1'b0;
@@ -462,7 +464,7 @@ module kt_pol_pipe
     scrub_way  = 1'b0;
     scrub_pair = 1'b0;
     if (op0_q.kind == KIND_SCRUB) begin
-      scrub_way  = view_valid_q[op0_q.way] && !above_a[visit] && !above_b[visit];
+      scrub_way  = view_valid_q[op0_q.way] && !way_above_a[op0_q.way] && !way_above_b[op0_q.way];
       scrub_pair = pair_valid_q && !above_a[PairSel] && !above_b[PairSel];
     end else if (look_pkt) begin
       if (!op0_q.keyed || !(any_hit || any_free || any_idle)) begin
@@ -473,7 +475,16 @@ module kt_pol_pipe
         fresh    = !any_hit;
       end
     end
-    sel = use_pair ? ($clog2(Ctxs))'(PairSel) : ($clog2(Ctxs))'(look_way);
+  end
+
+  // One-hot select over the four ways and the pair
+  always_comb begin
+    sel = '0;
+    if (use_pair) begin
+      sel[PairSel] = 1'b1;
+    end else begin
+      sel[KP_WAYS-1:0] = KP_WAYS'(1) << look_way;
+    end
   end
 
   always_comb begin
@@ -481,17 +492,19 @@ module kt_pol_pipe
     mtr_b_d      = '0;
     mtr_a_d.conf = 1'b1;
     mtr_b_d.conf = 1'b1;
-    if (!fresh) begin
-      mtr_a_d.above = above_a[sel];
-      mtr_a_d.conf  = conf_a[sel];
-      mtr_a_d.tat   = tat_a_q[sel];
-      mtr_a_d.sum   = sum_a_q[sel];
-      mtr_a_d.delay = d_a_q[sel][DiffW-1:KP_FRAC_W];
-      mtr_b_d.above = above_b[sel];
-      mtr_b_d.conf  = conf_b[sel];
-      mtr_b_d.tat   = tat_b_q[sel];
-      mtr_b_d.sum   = sum_b_q[sel];
-      mtr_b_d.delay = d_b_q[sel][DiffW-1:KP_FRAC_W];
+    for (int c = 0; c < Ctxs; c++) begin
+      if (!fresh && sel[c]) begin
+        mtr_a_d.above = above_a[c];
+        mtr_a_d.conf  = conf_a[c];
+        mtr_a_d.tat   = tat_a_q[c];
+        mtr_a_d.sum   = sum_a_q[c];
+        mtr_a_d.delay = d_a_q[c][DiffW-1:KP_FRAC_W];
+        mtr_b_d.above = above_b[c];
+        mtr_b_d.conf  = conf_b[c];
+        mtr_b_d.tat   = tat_b_q[c];
+        mtr_b_d.sum   = sum_b_q[c];
+        mtr_b_d.delay = d_b_q[c][DiffW-1:KP_FRAC_W];
+      end
     end
   end
 
