@@ -110,7 +110,8 @@ module kt_pol_pipe
   logic   [SweepW-1:0] sweep_q;
   logic                sweep_last;
   logic                drained;
-  logic                step;
+  logic                step_q;
+  logic                running;  // no sweep and no time step handled
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,7 +138,7 @@ module kt_pol_pipe
           end
         end
         ST_RUN: begin
-          if (step) begin
+          if (step_q) begin
             state_q <= ST_DRAIN;
           end
         end
@@ -151,16 +152,18 @@ module kt_pol_pipe
     end
   end
 
-  assign hold_first_o = state_q != ST_RUN;
+  assign running      = state_q == ST_RUN && !step_q;
+  assign hold_first_o = !running;
   assign hold_rate_o  = state_q == ST_SWEEP;
   assign init_done_o  = init_done_q;
-  assign step_busy_o  = init_done_q && state_q != ST_RUN;
+  assign step_busy_o  = init_done_q && !running;
 
   // ---------------------------------------------------------------------------
   // TIME STEPS
   // ---------------------------------------------------------------------------
   // Both bounds are formed from the previous cycle's time, so a jump is seen
-  // in its own cycle with two compares and no subtract.
+  // in its own cycle with two compares and no subtract. The result goes
+  // straight into a flop, which holds first beats from the next cycle.
   logic [63:0] time_prev_q;
   logic [63:0] time_max_q;
   logic        time_valid_q;
@@ -168,8 +171,10 @@ module kt_pol_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_valid_q <= 1'b0;
+      step_q       <= 1'b0;
     end else begin
       time_valid_q <= 1'b1;
+      step_q       <= time_valid_q && (time_ns_i < time_prev_q || time_ns_i > time_max_q);
     end
   end
 
@@ -178,13 +183,17 @@ module kt_pol_pipe
     time_max_q  <= time_ns_i + StepMax;
   end
 
-  assign step = time_valid_q && (time_ns_i < time_prev_q || time_ns_i > time_max_q);
-
   // ---------------------------------------------------------------------------
   // SCRUB REFERENCE TIME
   // ---------------------------------------------------------------------------
-  // t_ref is taken at issue, and the largest tolerance comes off at c1
-  tat_t tref;
+  // t_ref is taken at issue, and the largest tolerance, registered here
+  // because it comes from far away and changes rarely, comes off at c1
+  tat_t                tref;
+  logic [KP_TOL_W-1:0] max_tol_q;
+
+  always_ff @(posedge clk_i) begin
+    max_tol_q <= max_tol_i;
+  end
 
   always_comb begin
     if (held_valid_i) begin
@@ -217,9 +226,9 @@ module kt_pol_pipe
   op_t                         issue_op;
 
   assign slot_open     = phase_q == 2'd0 && state_q != ST_SWEEP;
-  assign scrub_forced  = run_q == RunW'(KP_FORCE_SCRUB) && state_q == ST_RUN;
+  assign scrub_forced  = run_q == RunW'(KP_FORCE_SCRUB) && running;
   assign pkt_issue     = slot_open && op_valid_i && out_credit_i && !scrub_forced;
-  assign scrub_issue   = slot_open && !pkt_issue && state_q == ST_RUN;
+  assign scrub_issue   = slot_open && !pkt_issue && running;
   assign op_metered    = op_i.a.en || op_i.b.en;
   assign op_vrd        = kt_verdict_t'(op_i.vrd);
 
@@ -327,7 +336,7 @@ module kt_pol_pipe
       end
       pair_ta_q <= pairs_ta_q[op0_q.pair];
       pair_tb_q <= pairs_tb_q[op0_q.pair];
-      now_q       <= (op0_q.kind == KIND_SCRUB) ? op0_q.now - tat_t'({max_tol_i, KP_FRAC_W'(0)})
+      now_q       <= (op0_q.kind == KIND_SCRUB) ? op0_q.now - tat_t'({max_tol_q, KP_FRAC_W'(0)})
                                                 : op0_q.now;
       now_inc_a_q <= op0_q.now + tat_t'(op0_q.inc_a);
       now_inc_b_q <= op0_q.now + tat_t'(op0_q.inc_b);
@@ -339,12 +348,16 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // The result of the op one slot older was registered at the end of c1 and
   // replaces a bypassed way or pair here. This closes one flow's TAT loop in
-  // three cycles: difference, compare and choice, update.
+  // three cycles: difference, compare and choice, update. Differences and
+  // sums are formed on the result and on the view in parallel and selected
+  // after the adders, which keeps the bypass select off the carry chains.
   tat_t            res_ta_q;
   tat_t            res_tb_q;
   logic            diff_load;
+  logic [Ctxs-1:0] ctx_byp;
   tat_t [Ctxs-1:0] ctx_ta;
   tat_t [Ctxs-1:0] ctx_tb;
+  tat_t res_d_a, res_d_b, res_sum_a, res_sum_b;
   tat_t [Ctxs-1:0] tat_a_q;
   tat_t [Ctxs-1:0] tat_b_q;
   tat_t [Ctxs-1:0] d_a_q;
@@ -353,25 +366,23 @@ module kt_pol_pipe
   tat_t [Ctxs-1:0] sum_b_q;
 
   assign diff_load = phase_q == 2'd2 && uses_table;
-
-  always_comb begin
-    for (int w = 0; w < KP_WAYS; w++) begin
-      ctx_ta[w] = view_byp_q[w] ? res_ta_q : view_ta_q[w];
-      ctx_tb[w] = view_byp_q[w] ? res_tb_q : view_tb_q[w];
-    end
-    ctx_ta[PairSel] = pair_byp_q ? res_ta_q : pair_ta_q;
-    ctx_tb[PairSel] = pair_byp_q ? res_tb_q : pair_tb_q;
-  end
+  assign ctx_byp   = {pair_byp_q, view_byp_q};
+  assign ctx_ta    = {pair_ta_q, view_ta_q};
+  assign ctx_tb    = {pair_tb_q, view_tb_q};
+  assign res_d_a   = res_ta_q - now_q;
+  assign res_d_b   = res_tb_q - now_q;
+  assign res_sum_a = res_ta_q + tat_t'(op0_q.inc_a);
+  assign res_sum_b = res_tb_q + tat_t'(op0_q.inc_b);
 
   always_ff @(posedge clk_i) begin
     if (diff_load) begin
       for (int c = 0; c < Ctxs; c++) begin
-        tat_a_q[c] <= ctx_ta[c];
-        tat_b_q[c] <= ctx_tb[c];
-        d_a_q[c]   <= ctx_ta[c] - now_q;
-        d_b_q[c]   <= ctx_tb[c] - now_q;
-        sum_a_q[c] <= ctx_ta[c] + tat_t'(op0_q.inc_a);
-        sum_b_q[c] <= ctx_tb[c] + tat_t'(op0_q.inc_b);
+        tat_a_q[c] <= ctx_byp[c] ? res_ta_q : ctx_ta[c];
+        tat_b_q[c] <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
+        d_a_q[c]   <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
+        d_b_q[c]   <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
+        sum_a_q[c] <= ctx_byp[c] ? res_sum_a : ctx_ta[c] + tat_t'(op0_q.inc_a);
+        sum_b_q[c] <= ctx_byp[c] ? res_sum_b : ctx_tb[c] + tat_t'(op0_q.inc_b);
       end
     end
   end
@@ -606,7 +617,7 @@ module kt_pol_pipe
 
   always_comb begin
     evt_d           = '0;
-    evt_d.time_step = step;
+    evt_d.time_step = step_q;
     if (meter_en) begin
       evt_d.drop_red  = op1_q.metered && drop_red;
       evt_d.drop_pace = op1_q.metered && drop_pace;
@@ -721,7 +732,7 @@ module kt_pol_pipe
   `KT_ASSERT_ALWAYS(
       one_way_per_flow,
       !(look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed) || (hit_vec & (hit_vec - 1'b1)) == '0)
-  `KT_ASSERT_ALWAYS(scrub_only_in_run, !scrub_issue || state_q == ST_RUN)
+  `KT_ASSERT_ALWAYS(scrub_only_in_run, !scrub_issue || running)
   `KT_ASSERT_KNOWN(ctrl_known, {op_ready_o, out_reserve_o, out_push_o, tbl_rd_o, tbl_wr_o,
                                 hold_first_o, hold_rate_o, init_done_o, step_busy_o})
   `KT_ASSERT(result_known, out_push_o |-> !$isunknown(out_pvd_o))
