@@ -56,7 +56,7 @@ module kt_pol_pipe
   localparam int unsigned RunW = $clog2(KP_FORCE_SCRUB + 1);
   localparam int unsigned OutW = $clog2(KP_OUT_DEPTH + 1);
   localparam int unsigned SweepW = KP_SET_W;
-  localparam logic [63:0] StepMax = 64'(1) << KP_STEP_LOG2;
+  localparam logic [64:0] StepMax = 65'(1) << KP_STEP_LOG2;
 
   typedef logic [KP_TAT_W-1:0] tat_t;
 
@@ -165,7 +165,7 @@ module kt_pol_pipe
   // in its own cycle with two compares and no subtract. The result goes
   // straight into a flop, which holds first beats from the next cycle.
   logic [63:0] time_prev_q;
-  logic [63:0] time_max_q;
+  logic [64:0] time_max_q;  // one bit wider, so time near 2^64 raises no false step
   logic        time_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,13 +174,13 @@ module kt_pol_pipe
       step_q       <= 1'b0;
     end else begin
       time_valid_q <= 1'b1;
-      step_q       <= time_valid_q && (time_ns_i < time_prev_q || time_ns_i > time_max_q);
+      step_q       <= time_valid_q && (time_ns_i < time_prev_q || {1'b0, time_ns_i} > time_max_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     time_prev_q <= time_ns_i;
-    time_max_q  <= time_ns_i + StepMax;
+    time_max_q  <= {1'b0, time_ns_i} + StepMax;
   end
 
   // ---------------------------------------------------------------------------
