@@ -115,11 +115,13 @@ std::string describe(const Result& r) {
 // REFERENCE: serial metering as the specification states it. Times are kept
 // as exact integers in 1/64 ns, so the model needs no wrap and no scrubber.
 // ---------------------------------------------------------------------------
+using Tat = __int128;  // time near 2^64 ns still fits after the scale by 64
+
 struct Context {
   bool valid = false;
   uint32_t tag = 0;
-  int64_t ta = 0;
-  int64_t tb = 0;
+  Tat ta = 0;
+  Tat tb = 0;
 };
 
 struct Counts {
@@ -140,7 +142,7 @@ class Reference {
   }
 
   Result meter(const Packet& p, Counts& counts) {
-    const int64_t now = (int64_t)p.time_ns * 64;
+    const Tat now = (Tat)p.time_ns * 64;
     Result r;
     r.vrd = p.vrd;
     r.len = p.len;
@@ -184,8 +186,8 @@ class Reference {
     const bool pol_a = p.map.a_en;
     const bool pol_b = p.map.b_en && !p.map.b_pacer;
     const bool pace = p.map.b_en && p.map.b_pacer;
-    const bool conf_a = ctx->ta - now <= (int64_t)p.map.a.tol * 64;
-    const bool conf_b = ctx->tb - now <= (int64_t)p.map.b.tol * 64;
+    const bool conf_a = ctx->ta - now <= (Tat)p.map.a.tol * 64;
+    const bool conf_b = ctx->tb - now <= (Tat)p.map.b.tol * 64;
     bool red = false;
     bool yellow = false;
     if (pol_a && pol_b) {
@@ -198,26 +200,26 @@ class Reference {
     }
     r.colour = red ? kRed : (yellow ? kYellow : kGreen);
 
-    int64_t ta = std::max(ctx->ta, now);
-    int64_t tb = std::max(ctx->tb, now);
+    Tat ta = std::max(ctx->ta, now);
+    Tat tb = std::max(ctx->tb, now);
     if (red && p.map.red_drop) {
       r.drop = true;
       r.cause = kCauseRed;
       counts.drop_red++;
     } else if (pace) {
-      const int64_t rb = std::max(ctx->tb, now);
-      if (rb - now > (int64_t)p.map.b.tol * 64) {
+      const Tat rb = std::max(ctx->tb, now);
+      if (rb - now > (Tat)p.map.b.tol * 64) {
         r.drop = true;
         r.cause = kCausePace;
         counts.drop_pace++;
       } else {
         r.delay = (uint32_t)((rb - now) >> 6);
-        tb = rb + (int64_t)p.inc_b;
+        tb = rb + (Tat)p.inc_b;
       }
     }
     if (!r.drop) {
-      if (!red && !yellow && pol_a) ta = std::max(ctx->ta, now) + (int64_t)p.inc_a;
-      if (!red && pol_b) tb = std::max(ctx->tb, now) + (int64_t)p.inc_b;
+      if (!red && !yellow && pol_a) ta = std::max(ctx->ta, now) + (Tat)p.inc_a;
+      if (!red && pol_b) tb = std::max(ctx->tb, now) + (Tat)p.inc_b;
     }
     ctx->ta = ta;
     ctx->tb = tb;
@@ -815,6 +817,34 @@ std::vector<Scenario> build_scenarios() {
                              (uint32_t)b.uniform(0, 5));
                   },
                   40000, [](Bench& b) { return b.sweeps == 4; }});
+
+  list.push_back({"time_near_top",
+                  [](Bench& b) {
+                    // 2^28 ns below the end of the 64-bit range; the jump there
+                    // is itself a time step
+                    b.random_classes(3000);
+                    b.step_time((int64_t)(~0ull - (1ull << 28) - b.time_ns));
+                  },
+                  [=](Bench& b) {
+                    every_slot(b, [](Bench& x) {
+                      x.send((unsigned)x.uniform(0, 15), true, (uint32_t)x.uniform(0, 3),
+                             (uint32_t)x.uniform(0, 5));
+                    });
+                  },
+                  20000, [](Bench& b) { return b.pushes > 5000; }});
+
+  list.push_back({"time_back_to_start",
+                  [](Bench& b) {
+                    b.random_classes(3000);
+                    b.step_time(-(int64_t)(b.time_ns - 1000));
+                  },
+                  [=](Bench& b) {
+                    every_slot(b, [](Bench& x) {
+                      x.send((unsigned)x.uniform(0, 15), true, (uint32_t)x.uniform(0, 3),
+                             (uint32_t)x.uniform(0, 5));
+                    });
+                  },
+                  20000, [](Bench& b) { return b.pushes > 5000; }});
 
   list.push_back({"random_traffic",
                   [](Bench& b) {
