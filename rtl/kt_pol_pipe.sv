@@ -87,7 +87,7 @@ module kt_pol_pipe
     logic [KP_WAY_W-1:0] way;       // visited way of a scrub, chosen way of a packet
     logic [KP_TAG_W-1:0] tag;
     logic [PairW-1:0]    pair;
-    tat_t                now;       // scrub limit for a scrub visit
+    tat_t                now;       // t_ref for a scrub visit
     logic [KP_TOL_W-1:0] tol_a;
     logic [KP_TOL_W-1:0] tol_b;
     logic [KP_INC_W-1:0] inc_a;
