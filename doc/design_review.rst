@@ -140,8 +140,9 @@ Second review
        The packet later inserts its flow in the old unit.
      - moderate
      - The write is accepted only while no packet is held in the parser,
-       record queue or pipeline, counting a first beat in the same cycle.
-     - ``regs_tscale_in_flight``; ``make test-regs``
+       record queue or pipeline, and first beats wait during its access
+       phase.
+     - ``regs_tscale_in_flight``, ``regs_tscale_first_beat``; ``make test-regs``
    * - 14
      - Reset in the middle of a packet with a source that is not reset. The
        rest of the packet is parsed as a new packet.

@@ -75,7 +75,8 @@ frame only.
 The block stalls the receive stream in two places only. A first beat waits
 until the table sweep after reset is done and fewer than four packet records
 are queued for the update pipeline or still being built by the parser (the
-admission limit D = 4). Every beat waits for room in the register slice in
+admission limit D = 4). It also waits while a TSCALE write is in its access
+phase (see TSCALE). Every beat waits for room in the register slice in
 front of ``m_pkt``. A frame that has started is therefore never held for
 metadata, only for ``m_pkt``.
 
@@ -121,8 +122,9 @@ fields are the port mode, key mode, entropy window m, derivative count n,
 entropy threshold, switch exponent k, time scale and the active tree bank with
 its valid bit. A register write whose APB access phase completes in the same
 cycle as a first beat is not seen by that packet. It is seen by every packet
-whose first beat is accepted in a later cycle. No packet ever sees a mix of old
-and new values.
+whose first beat is accepted in a later cycle. A TSCALE write never meets a
+first beat in this way, because first beats wait during its access phase. No
+packet ever sees a mix of old and new values.
 
 The aging timeout and aging interval are read live by the scanner.
 
@@ -536,11 +538,19 @@ TSCALE
 
 A write with a value above 20 gets PSLVERR. A write that changes the value is
 accepted only while the block is empty and idle: the table has no valid entry,
-no packet is held in the parser, the packet record queue or the update
-pipeline, and no first beat is accepted in the cycle of the access phase.
-Otherwise it gets PSLVERR and changes nothing. Stored arrival times would
-otherwise mix units, or a packet already accepted would insert a flow in the
-old unit. Writing the current value is always accepted.
+and no packet is held in the parser, the packet record queue or the update
+pipeline. A packet is held from the cycle after its first beat is accepted, so
+a first beat accepted in the setup phase of the write makes the block busy.
+Otherwise the write gets PSLVERR and changes nothing. Stored arrival times
+would otherwise mix units, or a packet already accepted would insert a flow in
+the old unit. Writing the current value is always accepted.
+
+No first beat is accepted in the access phase of a TSCALE write, whatever its
+value, strobes or response, and this includes an access held over reset. A
+first beat offered in that cycle waits one cycle and then uses the value the
+write leaves behind. The wait counts in ``RX_STALLS``. Beats inside a frame
+are not held. The response of a TSCALE write therefore depends only on the
+state of the block, never on the receive stream in the same cycle.
 
 CMD
 ---
@@ -569,6 +579,8 @@ Bit      Field         Meaning
 5        SHADOW_BUSY   the shadow bank has packets in flight
 6        IDLE          the empty and idle condition of TSCALE
 =======  ============  =====================================================
+
+IDLE falls in the cycle after a first beat is accepted, not in the same cycle.
 
 NODE
 ----
@@ -606,8 +618,13 @@ Requests that meet
 ==============================================  ===============================
 Case                                            Outcome
 ==============================================  ===============================
-APB write and a first beat in the same cycle    the packet uses the old value
+APB write other than TSCALE and a first beat    the packet uses the old value
+in the same cycle
 commit and a first beat in the same cycle       the packet uses the old bank
+TSCALE write and a first beat offered in its    the beat waits one cycle and
+access phase                                    uses the value the write leaves
+TSCALE change and a first beat accepted in its  PSLVERR, no change
+setup phase
 node write or commit while the shadow bank is   PSLVERR, no change
 busy
 second flush while flushing                     PSLVERR, no change
@@ -647,6 +664,7 @@ Performance
 The update pipeline starts one operation every three cycles (160 million per
 second). With the scanner's guaranteed slot, packet capacity is at least 157.5
 Mpps against the 148.8 Mpps of 64-byte frames at 100 Gb/s, so such traffic is
-never stalled at the input, whatever its flows. With all outputs ready, every
+never stalled at the input, whatever its flows, outside the access phase of a
+TSCALE write. With all outputs ready, every
 verdict leaves within 64 cycles of the cycle its packet's first beat was
 accepted.

@@ -198,7 +198,12 @@ Registers, backpressure and reset
        changes nothing.
    * - ``regs_tscale``, ``regs_tscale_in_flight``
      - The empty and idle rule of TSCALE, with a packet held in the parser
-       and with a first beat in the cycle of the access.
+       and with a first beat in the setup or the access phase of the write.
+   * - ``regs_tscale_first_beat``
+     - A keyed first beat offered in the setup or the access phase of TSCALE
+       writes that change the value, keep it or are refused. The beat's
+       acceptance cycle, the response, the scale of the flushed arrival time
+       and ``RX_STALLS`` are checked.
    * - ``regs_same_cycle``
      - A CTRL or ENT_THR write and a counter read in the cycle of a first
        beat.
@@ -259,7 +264,7 @@ Verilator (``make test-<unit>-vl``).
    * - regs
      - Register file against a model of the register map: held accesses,
        PSLVERR rules, bank and in-flight rules, counters with their wrap,
-       and random accesses.
+       the first-beat hold of TSCALE writes, and random accesses.
 
 Formal and model checking
 =========================

@@ -24,6 +24,7 @@ module kt_regs
   output logic    [KT_TIME_W-1:0] age_timeout_o,
   output logic    [KT_TIME_W-1:0] age_interval_o,
   output logic                    flush_o,
+  output logic                    first_hold_o,    // first beats wait
 
   // Status
   input logic                   flush_busy_i,
@@ -167,8 +168,11 @@ module kt_regs
   logic                   tscale_bad;
   logic                   tscale_locked;
   logic                   cmd_bad;
+  logic                   parser_busy_q;
   logic                   empty_idle;
   logic                   flush_busy;
+  logic                   first_hold_d;
+  logic                   first_hold_q;
 
   logic                   active_q;
   logic [      Banks-1:0] bank_valid_q;
@@ -231,7 +235,21 @@ module kt_regs
 
   // A flush pulse in flight counts as busy until the walk reports it
   assign flush_busy = flush_busy_i || flush_q;
-  assign empty_idle = (occupancy_i == '0) && !parser_busy_i && !meta_valid_i && pipe_idle_i;
+
+  // The parser's busy flag includes a first beat accepted in the same cycle.
+  // It is registered to keep the receive stream out of the APB response. A
+  // record pushed in the cycle before is in the queue by now, so together
+  // with meta_valid_i the flag still covers every packet in the parser and
+  // the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parser_busy_q <= 1'b0;
+    end else begin
+      parser_busy_q <= parser_busy_i;
+    end
+  end
+
+  assign empty_idle = (occupancy_i == '0) && !parser_busy_q && !meta_valid_i && pipe_idle_i;
 
   always_comb begin
     ctrl_bad = (wr_ent_m == EntMReserved)
@@ -314,16 +332,33 @@ module kt_regs
     end
   end
 
-  assign flush_o     = flush_q;
+  assign flush_o      = flush_q;
+
+  // TSCALE HOLD
+  // First beats wait in every cycle that follows a cycle in which a TSCALE
+  // write is selected and not completed, which covers the access phase of
+  // every TSCALE write. No packet can then sample the old scale in the cycle
+  // the new one is stored. The reset value covers a write held in reset.
+  assign first_hold_d = psel_i && pwrite_i && sel_tscale && !(penable_i && pready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_hold_q <= 1'b1;
+    end else begin
+      first_hold_q <= first_hold_d;
+    end
+  end
+
+  assign first_hold_o = first_hold_q;
 
   // ---------------------------------------------------------------------------
   // PROGRAM BANKS
   // ---------------------------------------------------------------------------
   // A packet counts on the bank it sampled at first-beat acceptance, which is
   // still the old bank when a commit completes in the same cycle.
-  assign shadow      = !active_q;
-  assign shadow_busy = (inflight_q[shadow] != '0);
-  assign commit      = wr_en && sel_cmd && wr_commit;
+  assign shadow       = !active_q;
+  assign shadow_busy  = (inflight_q[shadow] != '0);
+  assign commit       = wr_en && sel_cmd && wr_commit;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
@@ -501,9 +536,15 @@ module kt_regs
   `KT_ASSERT_ALWAYS(node_write_shadow_idle, !node_we_o || (inflight_q[node_bank_o] == '0))
   `KT_ASSERT_ALWAYS(flush_not_busy, !flush_d || !flush_busy)
 
+  // A TSCALE write never meets a first beat
+  `KT_ASSERT_ALWAYS(tscale_write_holds, !(access && pwrite_i && sel_tscale) || first_hold_q)
+  `KT_ASSERT_ALWAYS(tscale_write_no_first_beat, !(access && pwrite_i && sel_tscale && evt_i.rx_pkt))
+
   `KT_COVER(commit_meets_first_beat, commit && evt_i.rx_pkt)
   `KT_COVER(node_write_refused, access && pwrite_i && sel_node && shadow_busy)
   `KT_COVER(tscale_refused_busy, access && pwrite_i && sel_tscale && tscale_locked)
+  `KT_COVER(tscale_setup_meets_first_beat,
+            psel_i && !penable_i && pwrite_i && sel_tscale && evt_i.rx_pkt)
   `KT_COVER(hits_read_on_increment, rd_en && sel_cnt && (cnt_idx == CntIdxW'(CntHits)) && evt_i.hit)
 
 endmodule

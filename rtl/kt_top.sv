@@ -69,6 +69,8 @@ module kt_top
   logic                      flush_start;
   logic                      flush_busy;
   logic                      init_done;
+  logic                      first_hold;
+  logic                      rx_enable;
 
   logic                      meta_push;
   kt_meta_t                  meta_push_data;
@@ -102,7 +104,7 @@ module kt_top
   logic        [KT_NODE_IDX_W-1:0] node_ridx;
   kt_node_t                        node_rdata;
 
-  kt_evt_t evt_parser, evt_pipe, evt_vrd, evt_exp, evt_all;
+  kt_evt_t evt_parser, evt_hold, evt_pipe, evt_vrd, evt_exp, evt_all;
 
   // ---------------------------------------------------------------------------
   // TIME BASE
@@ -122,12 +124,22 @@ module kt_top
   // ---------------------------------------------------------------------------
   // PARSER AND METADATA FIFO
   // ---------------------------------------------------------------------------
+  // First beats are admitted after the sweep and outside the access phase of
+  // a TSCALE write. The parser counts stalls only while it is enabled, so the
+  // stalls of a TSCALE hold are counted here.
+  assign rx_enable = init_done && !first_hold;
+
+  always_comb begin
+    evt_hold          = '0;
+    evt_hold.rx_stall = init_done && first_hold && s_axis_tvalid_i && !s_axis_tready_o;
+  end
+
   kt_rx_parser u_rx_parser (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .time_ns_i      (time_ns_i),
     .cfg_i          (cfg),
-    .enable_i       (init_done),
+    .enable_i       (rx_enable),
     .s_axis_tdata_i (s_axis_tdata_i),
     .s_axis_tkeep_i (s_axis_tkeep_i),
     .s_axis_tuser_i (s_axis_tuser_i),
@@ -260,7 +272,7 @@ module kt_top
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
-  assign evt_all = evt_parser | evt_pipe | evt_vrd | evt_exp;
+  assign evt_all = evt_parser | evt_hold | evt_pipe | evt_vrd | evt_exp;
 
   kt_regs u_regs (
     .clk_i         (clk_i),
@@ -279,6 +291,7 @@ module kt_top
     .age_timeout_o (age_timeout),
     .age_interval_o(age_interval),
     .flush_o       (flush_start),
+    .first_hold_o  (first_hold),
     .flush_busy_i  (flush_busy),
     .init_done_i   (init_done),
     .occupancy_i   (occupancy),
@@ -306,7 +319,11 @@ module kt_top
                        (m_exp_tdata_o), clk_i, rst_n)
   `KT_ASSERT(pkt_hold, m_pkt_tvalid_o && !m_pkt_tready_i |=> m_pkt_tvalid_o && $stable
                        (m_pkt_tdata_o), clk_i, rst_n)
+  `KT_ASSERT_ALWAYS(hold_no_first_beat, !(first_hold && evt_parser.rx_pkt), clk_i, rst_n)
   `KT_ASSERT_KNOWN(ready_known, {s_axis_tready_o, pready_o, m_vrd_tvalid_o, m_exp_tvalid_o,
                                  m_pkt_tvalid_o}, clk_i, rst_n)
+
+  `KT_COVER(hold_stalls_first_beat, first_hold && init_done && s_axis_tvalid_i && !s_axis_tready_o,
+            clk_i, rst_n)
 
 endmodule

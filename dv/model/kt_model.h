@@ -239,8 +239,9 @@ TreeResult tree_walk(const std::array<Node, kNodes> &bank, const std::array<bool
 // TRANSACTION MODEL
 //
 // Calls are made in cycle order. Within one cycle, packet() for a first beat
-// accepted in that cycle is called before apb_read/apb_write of that cycle, so
-// the packet sees the old register values and the access sees the packet.
+// accepted in that cycle is called before apb_read/apb_write of that cycle.
+// The packet sees the old register values, no register shows the packet yet,
+// and a TSCALE write finds the first beat it must never meet.
 class Model {
  public:
   Model();  // power-up, node words undefined

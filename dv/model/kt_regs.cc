@@ -45,10 +45,11 @@ Model::Tri Model::shadow_busy(uint64_t cycle) const {
   return r.hi == 0 ? Tri::no : Tri::unknown;
 }
 
+// A first beat counts from the cycle after its acceptance
 Model::Tri Model::block_idle(uint64_t cycle) const {
   bool all_settled = true;
   for (const Packet &p : packets_) {
-    if (p.first_cycle == cycle || in_flight_surely(p, cycle)) return Tri::no;
+    if (in_flight_surely(p, cycle)) return Tri::no;
     if (p.first_cycle < cycle && !settled(p, cycle)) all_settled = false;
   }
   if (!scanner_quiet(cycle)) return Tri::unknown;
@@ -211,6 +212,9 @@ ApbResult Model::apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t 
   ApbResult r;
   r.data_mask = 0;
   const PendingWrite write{addr, data, cycle};
+  // First beats wait during the access phase of every TSCALE write
+  if (addr == kRegTscale && !first_cycles_.empty() && first_cycles_.back() == cycle)
+    error("first beat accepted in the access phase of a TSCALE write, cycle " + std::to_string(cycle));
   if (!addr_mapped(addr) || strb != 0xF || addr_read_only(addr)) {
     r.slverr = true;
     return r;

@@ -704,6 +704,40 @@ void test_registers() {
   expect_equal(read(kRegStatus).data & 4, 0, "commit refused with the flush");
 }
 
+// TSCALE WRITES AND FIRST BEATS
+void test_tscale_first_beat() {
+  section("TSCALE writes and first beats");
+  Model model;
+  uint64_t cycle = 10;
+  model.reset(cycle);
+  cycle += 3000;
+  Bytes arp = ethernet(0x0806);
+  arp.resize(60, 0);
+  check(!Model::parse_only(arp).keyed, "ARP frame is not keyed");
+
+  // IDLE does not see a first beat in its own cycle, a TSCALE write sees it one cycle later
+  model.packet(arp, -1, 0, 5000, ++cycle);
+  const ApbResult status = model.apb_read(kRegStatus, cycle);
+  check((status.data_mask & 0x40) && (status.data & 0x40), "IDLE high in the cycle of a first beat");
+  const ApbResult after = model.apb_write(kRegTscale, 3, 0xF, ++cycle);
+  check(after.slverr_known && after.slverr, "TSCALE change one cycle after a first beat");
+  model.last_beat(cycle);
+  const ExpectedVerdict verdict = model.next_verdict();
+  check(verdict.fields.not_keyed, "ARP verdict");
+  model.drain(cycle += 20);
+  cycle += 10;
+  check(!model.apb_write(kRegTscale, 3, 0xF, ++cycle).slverr, "TSCALE change once the packet left");
+  check(model.errors().empty(), "no model error so far");
+
+  // A first beat in the access phase of a TSCALE write is a design error
+  model.packet(arp, -1, 0, 6000, ++cycle);
+  model.apb_write(kRegTscale, 3, 0xF, cycle);
+  check(model.errors().size() == 1, "first beat in a TSCALE access phase reported");
+  model.packet(arp, -1, 0, 6100, ++cycle);
+  model.apb_write(kRegTscale, 3, 0x3, cycle);
+  check(model.errors().size() == 2, "also for a write refused for its strobes");
+}
+
 // OPERATION ORDER AND CHECKER
 struct Traffic {
   Bytes frame;
@@ -1094,6 +1128,7 @@ int main() {
   test_tree();
   test_records();
   test_registers();
+  test_tscale_first_beat();
   test_operation_order();
   test_flow();
   test_flush();

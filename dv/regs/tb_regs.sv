@@ -62,6 +62,7 @@ module tb;
   logic     [             31:0] age_timeout;
   logic     [             31:0] age_interval;
   logic                         flush;
+  logic                         first_hold;
   logic                         flush_busy = 1'b0;
   logic                         init_done = 1'b0;
   logic     [     KT_OCC_W-1:0] occupancy = '0;
@@ -98,6 +99,7 @@ module tb;
       .age_timeout_o (age_timeout),
       .age_interval_o(age_interval),
       .flush_o       (flush),
+      .first_hold_o  (first_hold),
       .flush_busy_i  (flush_busy),
       .init_done_i   (init_done),
       .occupancy_i   (occupancy),
@@ -140,6 +142,8 @@ module tb;
   logic [ 1:0] m_valid;
   int          m_inflight       [     2];
   logic [31:0] m_cnt            [NumCnt];
+  logic        m_busy_prev;  // the parser's busy flag counts from the next cycle
+  logic        m_first_cycle;  // first cycle out of reset
   int          m_flushes;
   logic [31:0] m_node           [     2] [256];
   logic        m_node_known     [     2] [256];
@@ -173,11 +177,17 @@ module tb;
     m_inflight[0]  = 0;
     m_inflight[1]  = 0;
     for (int c = 0; c < NumCnt; c++) m_cnt[c] = 32'h0;
-    pend_wr = 1'b0;
+    m_busy_prev   = 1'b0;
+    m_first_cycle = 1'b1;
+    pend_wr       = 1'b0;
   endfunction
 
   function automatic bit empty_idle();
-    return (occupancy == 0) && !parser_busy && !meta_valid && pipe_idle;
+    return (occupancy == 0) && !m_busy_prev && !meta_valid && pipe_idle;
+  endfunction
+
+  function automatic bit tscale_access();
+    return psel && penable && pwrite && (paddr == TSCALE);
   endfunction
 
   function automatic bit shadow_busy();
@@ -311,6 +321,8 @@ module tb;
       if (evt.ent_low) m_cnt[ENT_LOW]++;
       if (evt.vrd_out) m_cnt[VERDICTS]++;
       if (evt.exp_out) m_cnt[EXPORTS]++;
+      m_busy_prev   = parser_busy;
+      m_first_cycle = 1'b0;
       if (pend_wr) begin
         model_write(pend_addr, pend_data);
         pend_wr = 1'b0;
@@ -345,6 +357,9 @@ module tb;
         check(age_timeout === m_age_timeout, "age_timeout");
         check(age_interval === m_age_interval, "age_interval");
         check(!(flush && flush_prev), "flush longer than one cycle");
+        check(first_hold === (m_first_cycle || tscale_access()), $sformatf(
+              "first beat hold %b in %s", first_hold, m_first_cycle ? "the first cycle out of reset"
+              : tscale_access() ? "a TSCALE access phase" : "a cycle without a TSCALE access"));
         if (node_we) check(psel && penable && pwrite, "node write outside a write access");
         if (flush) flush_pulses++;
       end
@@ -556,6 +571,31 @@ module tb;
     psel    = 1'b0;
     penable = 1'b0;
     rd_is(CTRL, 32'h0000_0A80);
+
+    // TSCALE write whose access phase is the first cycle out of reset
+    rst_n   = 1'b0;
+    paddr   = TSCALE;
+    pwrite  = 1'b1;
+    pwdata  = 32'd9;
+    pstrb   = 4'hF;
+    psel    = 1'b1;
+    penable = 1'b0;
+    step();
+    penable = 1'b1;
+    step();
+    rst_n = 1'b1;
+    #7;
+    check(pready === 1'b1 && pslverr === 1'b0 && first_hold === 1'b1,
+          "TSCALE write held in reset completes with first beats held");
+    pend_wr   = 1'b1;
+    pend_addr = TSCALE;
+    pend_data = 32'd9;
+    step();
+    psel    = 1'b0;
+    penable = 1'b0;
+    check(first_hold === 1'b0, "first beats held after the TSCALE write");
+    rd_is(TSCALE, 32'd9);
+    wr_is(TSCALE, 32'd0, 1'b0);
   endtask
 
   task automatic test_read_write();
@@ -709,6 +749,98 @@ module tb;
     rd_is(STATUS, 32'h0000_0041);
     wr_is(TSCALE, 32'd0, 1'b0);
     rd_is(TSCALE, 32'd0);
+  endtask
+
+  // The testbench stands in for the parser: a first beat offered while
+  // first_hold is high waits, and the parser is busy from its acceptance on.
+  int         beat_waits;
+  logic [4:0] beat_scale;
+  logic       beat_bank;
+
+  task automatic first_beat(input int delay);
+    step(delay);
+    beat_waits = 0;
+    while (first_hold !== 1'b0) begin
+      beat_waits++;
+      step();
+    end
+    evt.rx_pkt  = 1'b1;
+    parser_busy = 1'b1;
+    beat_scale  = cfg.tscale;
+    beat_bank   = cfg.bank;
+    step();
+    evt.rx_pkt = 1'b0;
+  endtask
+
+  // Phase 0 offers the first beat in the setup phase, phase 1 in the access phase
+  task automatic tscale_meets_first_beat(input logic [31:0] value, input int phase,
+                                         input bit expect_err, input logic [4:0] expect_scale);
+    logic [31:0] data;
+    bit          err;
+    fork
+      apb(TSCALE, 1'b1, value, 4'hF, data, err);
+      first_beat(phase);
+    join
+    check(err == expect_err, $sformatf(
+          "TSCALE %0d with a first beat in phase %0d: pslverr %0b, stated %0b", value, phase, err,
+          expect_err));
+    check(beat_waits == phase, $sformatf(
+          "first beat offered in phase %0d waited %0d cycles", phase, beat_waits));
+    check(beat_scale === expect_scale, $sformatf(
+          "first beat offered in phase %0d took scale %0d, stated %0d", phase, beat_scale,
+          expect_scale));
+
+    // The packet leaves the parser, then the tree
+    step(2);
+    parser_busy = 1'b0;
+    step(2);
+    tree_out(beat_bank);
+  endtask
+
+  task automatic test_tscale_first_beat();
+    logic [31:0] data;
+    bit          err;
+    $display("TSCALE write and first beats");
+    rd_is(TSCALE, 32'd0);
+    tscale_meets_first_beat(32'd6, 0, 1'b1, 5'd0);  // in the parser at the access phase
+    rd_is(TSCALE, 32'd0);
+    tscale_meets_first_beat(32'd6, 1, 1'b0, 5'd6);  // held, then takes the new scale
+    rd_is(TSCALE, 32'd6);
+    tscale_meets_first_beat(32'd6, 0, 1'b0, 5'd6);  // the current value is accepted
+    tscale_meets_first_beat(32'd21, 1, 1'b1, 5'd6);  // held even when refused
+    occupancy = 14'd1;
+    step();
+    tscale_meets_first_beat(32'd4, 1, 1'b1, 5'd6);
+    occupancy = 14'd0;
+    step();
+    wr_is(TSCALE, 32'd6, 1'b1, 4'h7);  // and with partial strobes
+    rd_is(TSCALE, 32'd6);
+
+    // A first beat counts for IDLE from the cycle after its acceptance
+    rd_is(STATUS, 32'h0000_0041);
+    paddr  = STATUS;
+    pwrite = 1'b0;
+    pstrb  = 4'h0;
+    psel   = 1'b1;
+    step();
+    penable     = 1'b1;
+    evt.rx_pkt  = 1'b1;
+    parser_busy = 1'b1;
+    #7;
+    check(!pslverr && prdata === 32'h0000_0041, $sformatf(
+          "STATUS 0x%08h in the cycle of a first beat, stated 0x00000041", prdata));
+    step();
+    evt.rx_pkt = 1'b0;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    rd_is(STATUS, 32'h0000_0001);
+    apb(TSCALE, 1'b1, 32'd0, 4'hF, data, err);
+    check(err, "TSCALE change with the packet in the parser");
+    parser_busy = 1'b0;
+    step();
+    tree_out(1'b0);
+    rd_is(STATUS, 32'h0000_0041);
+    wr_is(TSCALE, 32'd0, 1'b0);
   endtask
 
   task automatic test_banks();
@@ -884,7 +1016,7 @@ module tb;
         break;
       end
       e         = kt_evt_t'($bits(kt_evt_t)'($urandom));
-      e.rx_pkt  = ($urandom_range(0, 3) == 0) && (m_inflight[m_active] < 200);
+      e.rx_pkt  = ($urandom_range(0, 3) == 0) && (m_inflight[m_active] < 200) && !first_hold;
       evt       = e;
       tree_done = 1'b0;
       for (int b = 0; b < 2; b++) begin
@@ -1000,6 +1132,7 @@ module tb;
     test_read_write();
     test_pslverr();
     test_tscale_rule();
+    test_tscale_first_beat();
     test_banks();
     test_node_window();
     test_counters();

@@ -72,6 +72,32 @@ Env::ApbResult write_at_first_beat(Env &env, const std::vector<Frame> &frames, u
   return result;
 }
 
+struct FirstBeatMeet {
+  Env::ApbResult write;
+  uint64_t offered = 0;
+  uint64_t accepted = 0;
+};
+
+// Offers a frame's first beat in the setup phase (phase 0) or the access phase
+// (phase 1) of a TSCALE write. The source must be idle and tready high.
+FirstBeatMeet tscale_meets_first_beat(Env &env, const Frame &frame, uint32_t value, unsigned phase) {
+  FirstBeatMeet meet;
+  const size_t index = env.accept_log().size();
+  meet.offered = env.cycle() + 4;
+  env.hold_until(meet.offered);
+  env.send(frame);
+  env.step(4 - phase);
+  const unsigned handle = env.apb_post(true, kTscale, value);
+  env.wait_until([&] { return env.apb_done(handle) && env.accept_log().size() > index; }, 100,
+                 "the TSCALE write and the first beat");
+  if (!env.apb_done(handle) || env.accept_log().size() <= index) throw Abort{"TSCALE write or first beat missing"};
+  meet.write = env.apb_result(handle);
+  meet.accepted = env.accept_log()[index];
+  env.expect(meet.write.cycle == meet.offered + 1 - phase, "the TSCALE write completed in cycle %llu, planned %llu",
+             (unsigned long long)meet.write.cycle, (unsigned long long)(meet.offered + 1 - phase));
+  return meet;
+}
+
 }  // namespace
 
 // BACKPRESSURE
@@ -385,13 +411,63 @@ TB_TEST(registers, regs_tscale_in_flight) {
   env.drain();
   env.expect(env.read(kTscale) == 0, "a refused TSCALE write changed it");
 
-  // A first beat in the cycle of the access phase
-  const std::vector<Frame> arp = {labelled(env, "parser_non_ip", "arp")};
-  const Env::ApbResult same = write_at_first_beat(env, arp, kTscale, 3, 0);
-  env.expect(same.slverr, "TSCALE change in the cycle of a first beat must get PSLVERR");
+  // A first beat in the setup phase is in the parser by the access phase
+  const Frame arp = labelled(env, "parser_non_ip", "arp");
+  const FirstBeatMeet setup = tscale_meets_first_beat(env, arp, 3, 0);
+  env.expect(setup.accepted == setup.offered, "a first beat in the setup phase of a TSCALE write was held");
+  env.expect(setup.write.slverr, "TSCALE change with a first beat in its setup phase must get PSLVERR");
   env.drain();
-  env.expect(!env.write(kTscale, 3), "TSCALE change on an empty, idle block must be accepted");
-  run(env, arp);
+  env.expect(env.read(kTscale) == 0, "a refused TSCALE write changed it");
+
+  // A first beat in the access phase waits one cycle, so the block is still idle
+  const FirstBeatMeet access = tscale_meets_first_beat(env, arp, 3, 1);
+  env.expect(access.accepted == access.offered + 1, "a first beat in the access phase of a TSCALE write was taken in cycle %llu, offered in %llu",
+             (unsigned long long)access.accepted, (unsigned long long)access.offered);
+  env.expect(!access.write.slverr, "TSCALE change on an empty, idle block must be accepted");
+  env.drain();
+  env.expect(env.read(kTscale) == 3, "TSCALE did not take 3");
+  read_all_counters(env);
+}
+
+// A keyed frame offered in the setup and in the access phase of a TSCALE
+// write. The flushed record shows the scale its arrival was taken in.
+TB_TEST(registers, regs_tscale_first_beat) {
+  env.set_watchdog(300000);
+  start(env);
+  env.set_time_mode(TimeMode::frame_stamps);
+  Frame frame = labelled(env, "parser_late_keep", "long_clean");
+  const uint64_t stalls = env.stalls_since_reset();
+
+  struct Case {
+    unsigned phase;
+    uint32_t value;
+    bool slverr;
+    unsigned scale;  // of the packet's arrival
+  };
+  const Case cases[] = {{0, 4, true, 0}, {1, 4, false, 4}, {0, 4, false, 4}, {1, 6, false, 6}, {1, 21, true, 6}};
+  uint64_t time_ns = 5000000;
+  uint64_t held = 0;
+  for (const Case &c : cases) {
+    frame.time_ns = time_ns += 777777;
+    const size_t exports = env.export_log().size();
+    const FirstBeatMeet meet = tscale_meets_first_beat(env, frame, c.value, c.phase);
+    env.expect(meet.accepted == meet.offered + c.phase, "phase %u: first beat offered in cycle %llu, taken in %llu",
+               c.phase, (unsigned long long)meet.offered, (unsigned long long)meet.accepted);
+    env.expect(meet.write.slverr == c.slverr, "phase %u: TSCALE %u got PSLVERR %d, expected %d", c.phase, c.value,
+               meet.write.slverr, c.slverr);
+    held += c.phase;
+    env.drain();
+    env.flush_and_wait(100000);
+    env.drain();
+    const std::vector<kt::ExportRecord> flushed = exports_of(env, kt::ExportReason::flushed, exports);
+    if (env.expect(flushed.size() == 1, "phase %u: %zu flushed records, expected 1", c.phase, flushed.size()))
+      env.expect(flushed[0].last == uint32_t(time_ns >> c.scale), "phase %u: arrival %u, expected %llu at scale %u",
+                 c.phase, flushed[0].last, (unsigned long long)(time_ns >> c.scale), c.scale);
+  }
+  env.expect(env.stalls_since_reset() - stalls == held, "%llu stall cycles, %llu first beats held",
+             (unsigned long long)(env.stalls_since_reset() - stalls), (unsigned long long)held);
+  env.expect(env.read(kRxStalls) == env.stalls_since_reset(), "RX_STALLS %u, %llu stall cycles driven",
+             env.read(kRxStalls), (unsigned long long)env.stalls_since_reset());
   read_all_counters(env);
 }
 
