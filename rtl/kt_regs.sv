@@ -185,6 +185,7 @@ module kt_regs
   logic                   commit;
 
   logic [NumCounters-1:0] cnt_inc;
+  logic [NumCounters-1:0] cnt_inc_q;
   logic [       CntW-1:0] cnt_q         [NumCounters];
   logic [       CntW-1:0] cnt_rdata;
 
@@ -430,14 +431,18 @@ module kt_regs
     cnt_inc[CntExports]  = evt_i.exp_out;
   end
 
+  // Increments are registered first, which takes the event logic of the
+  // other units off the 32-bit carry. A count lands one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cnt_inc_q <= '0;
       for (int c = 0; c < NumCounters; c++) begin
         cnt_q[c] <= '0;
       end
     end else begin
+      cnt_inc_q <= cnt_inc;
       for (int c = 0; c < NumCounters; c++) begin
-        if (cnt_inc[c]) begin
+        if (cnt_inc_q[c]) begin
           cnt_q[c] <= cnt_q[c] + 1'b1;
         end
       end
@@ -545,6 +550,7 @@ module kt_regs
   `KT_COVER(tscale_refused_busy, access && pwrite_i && sel_tscale && tscale_locked)
   `KT_COVER(tscale_setup_meets_first_beat,
             psel_i && !penable_i && pwrite_i && sel_tscale && evt_i.rx_pkt)
-  `KT_COVER(hits_read_on_increment, rd_en && sel_cnt && (cnt_idx == CntIdxW'(CntHits)) && evt_i.hit)
+  `KT_COVER(hits_read_on_increment,
+            rd_en && sel_cnt && (cnt_idx == CntIdxW'(CntHits)) && cnt_inc_q[CntHits])
 
 endmodule

@@ -142,6 +142,7 @@ module tb;
   logic [ 1:0] m_valid;
   int          m_inflight       [     2];
   logic [31:0] m_cnt            [NumCnt];
+  kt_evt_t     m_evt_prev;  // counted one cycle after the event
   logic        m_busy_prev;  // the parser's busy flag counts from the next cycle
   logic        m_first_cycle;  // first cycle out of reset
   int          m_flushes;
@@ -177,6 +178,7 @@ module tb;
     m_inflight[0]  = 0;
     m_inflight[1]  = 0;
     for (int c = 0; c < NumCnt; c++) m_cnt[c] = 32'h0;
+    m_evt_prev    = '0;
     m_busy_prev   = 1'b0;
     m_first_cycle = 1'b1;
     pend_wr       = 1'b0;
@@ -296,31 +298,36 @@ module tb;
     endcase
   endfunction
 
+  function automatic void count(input kt_evt_t e);
+    if (e.rx_pkt) begin
+      m_cnt[RX_PKTS]++;
+      m_cnt[RX_PORT0+int'(e.rx_port)]++;
+    end
+    if (e.rx_stall) m_cnt[RX_STALLS]++;
+    if (e.not_keyed) m_cnt[NOT_KEYED]++;
+    if (e.no_l4) m_cnt[NO_L4]++;
+    if (e.parse_err) m_cnt[PARSE_ERR]++;
+    if (e.late_keep) m_cnt[LATE_KEEP]++;
+    if (e.len_sat) m_cnt[LEN_SAT]++;
+    if (e.hit) m_cnt[HITS]++;
+    if (e.new_flow) m_cnt[NEW_FLOWS]++;
+    if (e.evicted) m_cnt[EVICTED]++;
+    if (e.aged) m_cnt[AGED]++;
+    if (e.flushed) m_cnt[FLUSHED]++;
+    if (e.ent_low) m_cnt[ENT_LOW]++;
+    if (e.vrd_out) m_cnt[VERDICTS]++;
+    if (e.exp_out) m_cnt[EXPORTS]++;
+  endfunction
+
   // Model state changes at the same edges as the design
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
     end else begin
-      if (evt.rx_pkt) begin
-        m_inflight[m_active]++;
-        m_cnt[RX_PKTS]++;
-        m_cnt[RX_PORT0+int'(evt.rx_port)]++;
-      end
+      if (evt.rx_pkt) m_inflight[m_active]++;
       if (tree_done) m_inflight[tree_bank]--;
-      if (evt.rx_stall) m_cnt[RX_STALLS]++;
-      if (evt.not_keyed) m_cnt[NOT_KEYED]++;
-      if (evt.no_l4) m_cnt[NO_L4]++;
-      if (evt.parse_err) m_cnt[PARSE_ERR]++;
-      if (evt.late_keep) m_cnt[LATE_KEEP]++;
-      if (evt.len_sat) m_cnt[LEN_SAT]++;
-      if (evt.hit) m_cnt[HITS]++;
-      if (evt.new_flow) m_cnt[NEW_FLOWS]++;
-      if (evt.evicted) m_cnt[EVICTED]++;
-      if (evt.aged) m_cnt[AGED]++;
-      if (evt.flushed) m_cnt[FLUSHED]++;
-      if (evt.ent_low) m_cnt[ENT_LOW]++;
-      if (evt.vrd_out) m_cnt[VERDICTS]++;
-      if (evt.exp_out) m_cnt[EXPORTS]++;
+      count(m_evt_prev);
+      m_evt_prev    = evt;
       m_busy_prev   = parser_busy;
       m_first_cycle = 1'b0;
       if (pend_wr) begin
@@ -981,10 +988,10 @@ module tb;
     pwrite = 1'b0;
     pstrb  = 4'h0;
     psel   = 1'b1;
-    step();  // setup phase, HITS 11 -> 12
+    step();  // setup phase, its hit lands at the end of the access phase
     penable = 1'b1;
     #7;
-    check(prdata === 32'd12, $sformatf("HITS read during increment 0x%08h, stated 12", prdata));
+    check(prdata === 32'd11, $sformatf("HITS read during increment 0x%08h, stated 11", prdata));
     step();
     psel    = 1'b0;
     penable = 1'b0;
