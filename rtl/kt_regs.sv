@@ -393,18 +393,34 @@ module kt_regs
   end
 
   // NODE WINDOW
-  assign node_we_o    = wr_en && sel_node;
-  assign node_bank_o  = shadow;
-  assign node_idx_o   = paddr_i[KT_NODE_IDX_W+1:2];
-  assign node_rbank_o = shadow;
-  assign node_ridx_o  = paddr_i[KT_NODE_IDX_W+1:2];
+  // Index and data are registered in every cycle. APB holds them from the
+  // setup phase to the end of the access, so in an access phase the
+  // registers match the bus, and the tree's decode and data fan-out start at
+  // a flop. The enable is the node case of wr_en, written without the value
+  // checks of the other registers.
+  function automatic kt_node_t node_of(logic [DataW-1:0] word);
+    kt_node_t node;
+    node      = '0;
+    node.leaf = word[NodeLeafBit];
+    node.fsel = word[NodeFselLsb+:KT_FSEL_W];
+    node.thr  = word[KT_THR_W-1:0];
+    return node;
+  endfunction
 
-  always_comb begin
-    node_wdata_o      = '0;
-    node_wdata_o.leaf = pwdata_i[NodeLeafBit];
-    node_wdata_o.fsel = pwdata_i[NodeFselLsb+:KT_FSEL_W];
-    node_wdata_o.thr  = pwdata_i[KT_THR_W-1:0];
+  logic     [KT_NODE_IDX_W-1:0] node_idx_q;
+  kt_node_t                     node_wdata_q;
+
+  always_ff @(posedge clk_i) begin
+    node_idx_q   <= paddr_i[KT_NODE_IDX_W+1:2];
+    node_wdata_q <= node_of(pwdata_i);
   end
+
+  assign node_we_o    = access && pwrite_i && sel_node && (pstrb_i == StrbAll) && !shadow_busy;
+  assign node_bank_o  = shadow;
+  assign node_idx_o   = node_idx_q;
+  assign node_wdata_o = node_wdata_q;
+  assign node_rbank_o = shadow;
+  assign node_ridx_o  = node_idx_q;
 
   // ---------------------------------------------------------------------------
   // COUNTERS
@@ -540,6 +556,9 @@ module kt_regs
   `KT_ASSERT_ALWAYS(commit_shadow_idle, !commit || (inflight_q[shadow] == '0))
   `KT_ASSERT_ALWAYS(node_write_shadow_idle, !node_we_o || (inflight_q[node_bank_o] == '0))
   `KT_ASSERT_ALWAYS(flush_not_busy, !flush_d || !flush_busy)
+  `KT_ASSERT_ALWAYS(node_write_decode, node_we_o == (wr_en && sel_node))
+  `KT_ASSERT(node_index_held, access |-> node_idx_q == paddr_i[KT_NODE_IDX_W+1:2])
+  `KT_ASSERT(node_data_held, access && pwrite_i |-> node_wdata_q == node_of(pwdata_i))
 
   // A TSCALE write never meets a first beat
   `KT_ASSERT_ALWAYS(tscale_write_holds, !(access && pwrite_i && sel_tscale) || first_hold_q)
