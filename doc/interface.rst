@@ -517,6 +517,19 @@ after it happens, and a read returns the count before any increment in the
 same cycle. The port counters count by the port used in the key, so in 1x100G
 mode every packet counts on port 0.
 
+ID
+--
+
+=======  ==========  ======  ==========================================
+Bits     Field       Value   Meaning
+=======  ==========  ======  ==========================================
+31:16    BLOCK       0x4B54  block identifier ("KT" in ASCII)
+15:8     MAJOR       0x01    major version
+7:0      MINOR       0x00    minor version
+=======  ==========  ======  ==========================================
+
+The value 0x4B540100 therefore reads as version 1.0.
+
 CTRL
 ----
 

@@ -54,6 +54,18 @@
 #define KT_INFLIGHT_RESET     0x00000000u
 #define KT_COUNTER_RESET      0x00000000u
 
+/* ID: block identifier, major and minor version (1.0) */
+#define KT_ID_BLOCK_SHIFT 16u
+#define KT_ID_BLOCK_MASK  0xFFFF0000u
+#define KT_ID_MAJOR_SHIFT 8u
+#define KT_ID_MAJOR_MASK  0x0000FF00u
+#define KT_ID_MINOR_SHIFT 0u
+#define KT_ID_MINOR_MASK  0x000000FFu
+
+#define KT_ID_BLOCK 0x4B54u
+#define KT_ID_MAJOR 1u
+#define KT_ID_MINOR 0u
+
 /* CTRL */
 #define KT_CTRL_PORT_MODE_SHIFT 0u
 #define KT_CTRL_PORT_MODE_MASK  0x00000001u
