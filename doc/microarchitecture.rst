@@ -136,14 +136,17 @@ multiplier B.
 =====  ======================================================================
 Cycle  Work
 =====  ======================================================================
-0      Reciprocal divisor normalized
+0      Reciprocal divisor normalized. An update takes its dither word, and
+       the generator steps.
 1      Reciprocal table entry, and the Newton step as six shifted copies of
        the divisor reduced to two words. Mean source chosen and x - mean
        formed against it.
 2      Reciprocal words added and captured. delta formed and normalized.
        Operands of the first product registered.
 3      Product delta x r (slot phase 0). Prior mean read.
-4      Product shifted onto the mean grid (the step) and registered
+4      Product shifted to twelve bits below the mean's last place and
+       dithered. The whole part and the carry of the fraction (the step) are
+       registered.
 5      New mean added and registered. The step recurrence is cycles 2 to 5
        and the mean recurrence cycles 3 to 6.
 6      x - mean' formed for delta2, both signs

@@ -14,7 +14,8 @@ bounded form (a convex combination of the old variance and a product), never
 as a growing sum of squares.
 
 The hardware evaluates the recurrence with 16-bit mantissas on a 16x16
-multiplier and rounds at fixed points. This section defines every step in
+multiplier and rounds at fixed points, adding a pseudo-random dither before
+each rounding that can accumulate. This section defines every step in
 integer arithmetic, so a model that follows it reproduces the stored state
 bit for bit. ``floor`` rounds toward minus infinity, ``lead(v)`` is the
 position of the most significant one of an integer v > 0 (``floor(log2 v)``),
@@ -101,6 +102,30 @@ The Newton step approaches from below, so r never exceeds 1/m and r <= 1/2
 in every update. Over m = 2 to 65,536 the relative error of r lies between
 -2^-10.5 and 0.
 
+Dither
+------
+
+The block holds one 64-bit generator word W, which reset sets to
+0x9E3779B97F4A7C15. Every update operation takes the current W and then
+advances it by one xorshift step (all shifts within 64 bits)::
+
+    W = W xor (W << 13)
+    W = W xor (W >> 7)
+    W = W xor (W << 17)
+
+Init and pass operations leave W unchanged. The word that an update takes
+gives the dither of each feature:
+
+=======  =========================  ===============================
+Feature  Mean dither Um (12 bits)   Variance dither Uv (8 bits)
+=======  =========================  ===============================
+length   bits 63:52 of W            bits 51:44 of W
+IAT      bits 43:32 of W            bits 31:24 of W
+=======  =========================  ===============================
+
+W is shared by all flows, so the statistics of a flow depend on the order of
+every update since reset, which the order of packets fixes.
+
 Mean
 ----
 
@@ -109,11 +134,20 @@ Let D = x * 2^17 - M, a signed integer. If D = 0, then M' = M. Otherwise:
 #. a = abs(D), ld = lead(a) (0 to 32) and d = floor(a * 2^(15 - ld)), a 16-bit
    mantissa with 2^15 <= d < 2^16 (exact for ld <= 15).
 #. Product: Pm = d * R, 32 bits.
-#. h = floor(Pm * 2^(ld + Lr - 29)), the increment abs(D) * r in units of 2^-18.
-#. M' = floor((2M + h + 1) / 2) if D > 0, and M' = floor((2M - h) / 2) if D < 0.
+#. Y = floor(Pm * 2^(ld + Lr - 18)), the increment abs(D) * r in units of
+   2^-29.
+#. M' = floor((2^12 * M + Y + Um) / 2^12) if D > 0, and
+   M' = floor((2^12 * M - Y + Um) / 2^12) if D < 0.
 
-Step 4 rounds the increment half away from zero. M' lies between M and
-x * 2^17, so it never leaves the format.
+Step 4 rounds the increment up with a probability equal to its fraction
+Y mod 2^12 over 2^12 (D > 0), or down with the same probability (D < 0), so
+on average M' moves by exactly Y * 2^-29. A fixed rounding rule would not do
+this. With r = 2^-k, round to nearest leaves the mean wherever abs(D) is below
+2^(k - 1), a dead band of 2^-6 time units at k = 12, and the mean of a
+sub-unit IAT settles at an edge of that band instead of at its value. With
+the dither, a constant x is reached exactly and then held, because D = 0
+leaves the mean alone. M' lies between M and x * 2^17, so it never leaves
+the format.
 
 Variance
 --------
@@ -146,7 +180,7 @@ V = f * 2^(A - 19) and V < 2^(A + 1).
    Lr + Lx + 2). G = T - 19.
 #. vg = floor(f * 2^(A - 11 - G)) and qg = floor(Q * 2^(Lr + L - 22 - G)),
    both on the grid 2^(G - 8).
-#. S = vg + 128 + qg if dd >= 0, and S = vg + 128 - qg if dd < 0.
+#. S = vg + Uv + qg if dd >= 0, and S = vg + Uv - qg if dd < 0.
 #. N = floor(S / 256).
 
 The new variance is N * 2^G. T bounds it from both sides: var' < 2^(T + 1),
@@ -158,10 +192,13 @@ is then normalized:
 * Otherwise s = min(19 - lead(N), G + 50), f' = N * 2^s, and e' = G + 51 - s
   if f' >= 2^19, else e' = 0.
 
-For every input S is never negative, abs(dd) < 2^16, N < 2^20, s never exceeds 3
-and e' never exceeds 63, so nothing saturates. The variance cannot reach 2^32
-because abs(delta) and abs(delta2) are below 2^16. A model should check these five
-facts, because the hardware has no room beyond them. The grid G follows from
+Step 7 dithers the rounding of step 8 in the same way as the mean. Because
+abs(delta) and abs(delta2) are at most 65535, an update never produces a
+variance above 2^32 - 2^13, the value (63, 0xFFFFE), so the largest encoding
+(63, 0xFFFFF) is never reached and never needs to be handled. For every other
+input S is never negative, abs(dd) < 2^16, N < 2^20, s never exceeds 3 and e'
+never exceeds 63, so nothing saturates. A model should check these five facts,
+because the hardware has no room beyond them. The grid G follows from
 the leading-one positions of V, p and r, which the stored form gives exactly,
 so the result does not depend on whether V came from the table or from an
 operation still in flight.

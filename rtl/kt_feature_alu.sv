@@ -36,7 +36,7 @@ module kt_feature_alu
   localparam int unsigned MeanUse = 2;  // delta = x - mean, normalized
   localparam int unsigned MeanMul = 3;  // delta * r
   localparam int unsigned MeanRead = 3;  // prior mean and base
-  localparam int unsigned MeanStep = 4;  // step = +-round(|delta| * r), shifted
+  localparam int unsigned MeanStep = 4;  // step = +-|delta| * r, shifted and dithered
   localparam int unsigned MeanAdd = 5;  // mean' = base + step
   localparam int unsigned MeanOut = 6;  // mean' in a register
   localparam int unsigned Delta2 = 6;  // delta2 = x - mean', normalized one stage later
@@ -81,6 +81,12 @@ module kt_feature_alu
   localparam int unsigned GridW = VManW + Guard;  // variance sum on that grid
   localparam int unsigned SumW = GridW + 2;
   localparam int unsigned ExpMax = (1 << ExpW) - 1;
+  localparam int unsigned FineW = 12;  // bits of the mean increment below the last place
+  localparam int unsigned FineStepW = ProdW + FineW;
+  localparam int unsigned DitherW = 64;
+  localparam int unsigned MeanDitherW = FineW;
+  localparam int unsigned VarDitherW = Guard;
+  localparam logic [DitherW-1:0] DitherSeed = 64'h9E37_79B9_7F4A_7C15;
 
   typedef struct packed {
     logic             neg;
@@ -191,6 +197,24 @@ module kt_feature_alu
     end
   end
 
+  // Rounding dither, one xorshift step per update op. The op takes the word
+  // before the step.
+  logic [DitherW-1:0] dither_q, dither_next;
+
+  always_comb begin
+    dither_next = dither_q ^ (dither_q << 13);
+    dither_next = dither_next ^ (dither_next >> 7);
+    dither_next = dither_next ^ (dither_next << 17);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dither_q <= DitherSeed;
+    end else if (op_i.valid && op_i.kind == ALU_UPDATE) begin
+      dither_q <= dither_next;
+    end
+  end
+
   // Selects decoded a cycle early, so the operand registers and the variance
   // read do not wait for them
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +270,8 @@ module kt_feature_alu
   logic [SampleW-1:0] sample_q[slot_of(Delta2, 0)+1][Features];
   logic [MeanW-1:0] stats_mean_q[Features];
   kt_var_t stats_var_q[slot_of(VarMul, 0)+1][Features];
+  logic [MeanDitherW-1:0] mean_dither_q[slot_of(MeanStep, 0)+1][Features];
+  logic [VarDitherW-1:0] var_dither_q[slot_of(DiffMul, 0)+1][Features];
 
   always_ff @(posedge clk_i) begin
     stats_mean_q[0] <= stats_i.len_mean;
@@ -255,11 +281,21 @@ module kt_feature_alu
       sample_q[0][1]    <= op_i.iat;
       stats_var_q[0][0] <= stats_i.len_var;
       stats_var_q[0][1] <= stats_i.iat_var;
+      for (int f = 0; f < Features; f++) begin
+        mean_dither_q[0][f] <= dither_q[DitherW-1-f*(MeanDitherW+VarDitherW)-:MeanDitherW];
+        var_dither_q[0][f]  <= dither_q[DitherW-1-MeanDitherW-f*(MeanDitherW+VarDitherW)-:VarDitherW];
+      end
       for (int j = 1; j <= slot_of(Delta2, 0); j++) begin
         sample_q[j] <= sample_q[j-1];
       end
       for (int j = 1; j <= slot_of(VarMul, 0); j++) begin
         stats_var_q[j] <= stats_var_q[j-1];
+      end
+      for (int j = 1; j <= slot_of(MeanStep, 0); j++) begin
+        mean_dither_q[j] <= mean_dither_q[j-1];
+      end
+      for (int j = 1; j <= slot_of(DiffMul, 0); j++) begin
+        var_dither_q[j] <= var_dither_q[j-1];
       end
     end
   end
@@ -294,7 +330,7 @@ module kt_feature_alu
     logic [RShiftW-1:0] product_shift_q;  // qg = Q * 2^-shift, at DiffMul only
     logic [  ProdW-1:0] product_q;
     logic [GapW-1:0] gap_q, gap_neg_q;  // x * 2^17 - source, both signs
-    logic signed [OffW-1:0] mean_shift_q;  // increment = product * 2^-(shift - 1)
+    logic [OffW-1:0] fine_shift_q;  // increment in units of 2^-29 = product * 2^(12 - shift)
     logic [StepW-1:0] step_q;
     logic [StepW-1:0] handoff_q;  // the step, if the next op takes it
     kt_var_t var_pre_q;
@@ -426,7 +462,7 @@ module kt_feature_alu
     end
 
     always_ff @(posedge clk_i) begin
-      mean_shift_q <= OffW'(r_shift_mul) + OffW'(29) - OffW'(lead_mul);
+      fine_shift_q <= OffW'(r_shift_mul) + OffW'(30) - OffW'(lead_mul);
       if (at_phase[RecipOut%KT_SLOT]) begin
         r_man_q[0]   <= recip_man[f];
         r_shift_q[0] <= recip_shift[f];
@@ -446,20 +482,29 @@ module kt_feature_alu
       end
     end
 
-    // STAGE MeanStep: step = +-round(|delta| * r) on the doubled grid. Only an
-    // update past the first sample moves the mean.
-    logic [MeanW:0] half_step;  // |delta| * r in units of 2^-18
+    // STAGE MeanStep: step = +-|delta| * r to twelve bits below the last place
+    // of the mean, kept as the whole part over the carry of the dithered
+    // fraction. A negative step is inverted, and the set bit below the dither
+    // makes up the one that the inversion drops. Only an update past the
+    // first sample moves the mean.
+    logic [FineStepW-1:0] fine_step;  // |delta| * r in units of 2^-29
+    logic [FineW:0] fine_low;
+    logic [FineW+1:0] fine_sum;  // carry of the dithered fraction on top
     logic [StepW-1:0] step;
-    logic stepping;
+    logic step_neg, stepping, fine_unused;
 
-    assign half_step = (mean_shift_q < 0) ? (MeanW + 1)'({product_q, 1'b0})
-        : (MeanW + 1)'(product_q >> mean_shift_q);
+    assign fine_step = {product_q, FineW'(0)} >> fine_shift_q;
+    assign step_neg = delta_q[slot_of(MeanStep, MeanUse)].neg;
+    assign fine_low = step_neg ? {~fine_step[FineW-1:0], 1'b1} : {fine_step[FineW-1:0], 1'b0};
+    assign fine_sum = {1'b0, mean_dither_q[slot_of(MeanStep, 0)][f], 1'b1} + {1'b0, fine_low};
+    assign fine_unused = ^fine_sum[FineW:0];
     assign stepping = ctrl_q[MeanStep].kind == ALU_UPDATE && !ctrl_q[MeanStep].first[f];
 
     always_comb begin
       step = '0;
       if (stepping) begin
-        step = delta_q[slot_of(MeanStep, MeanUse)].neg ? {1'b1, ~half_step} : {1'b0, half_step};
+        step = step_neg ? {2'b11, ~fine_step[FineStepW-1:FineW], fine_sum[FineW+1]}
+            : {2'b00, fine_step[FineStepW-1:FineW], fine_sum[FineW+1]};
       end
     end
 
@@ -468,10 +513,9 @@ module kt_feature_alu
       handoff_q <= (ctrl_q[MeanStep-KT_SLOT].fwd == KT_FWD_W'(1)) ? step : '0;
     end
 
-    // STAGE MeanAdd: mean' = floor((2 * base + 1 + step) / 2), which rounds
-    // the increment half away from zero
+    // STAGE MeanAdd: mean' = base + whole part + carry
     logic [StepW-1:0] mean_sum;
-    logic mean_sum_unused;  // carry out and the dropped half
+    logic mean_sum_unused;  // carry out and the bit below the last place
 
     assign mean_sum = {1'b0, base_q, 1'b1} + step_q;
     assign mean_sum_unused = ^{mean_sum[StepW-1], mean_sum[0]};
@@ -583,7 +627,7 @@ module kt_feature_alu
     end
 
     // STAGE DiffMul: (p - var) * r on the multiplier and onto the result grid,
-    // var onto that grid with the rounding half, exponent and offset
+    // var onto that grid with the dither, exponent and offset
     // candidates for the next op
     logic [GridW-1:0] var_grid;
     logic signed [OffW-1:0] k_next;
@@ -593,7 +637,7 @@ module kt_feature_alu
         : GridW'({var_prior_q.man, 7'b0} >> (OffW'(7) - var_shift_q));
 
     always_ff @(posedge clk_i) begin
-      var_grid_q <= var_grid + GridW'(1 << (Guard - 1));
+      var_grid_q <= var_grid + GridW'(var_dither_q[slot_of(DiffMul, 0)][f]);
       for (int s = 0; s < 4; s++) begin
         logic [BiasW-1:0] exp_s;
         exp_s = exp0_q - BiasW'(s);
@@ -657,6 +701,8 @@ module kt_feature_alu
         end
       end
     end
+
+    `KT_ASSERT(step_shift_in_range, ctrl_q[MeanStep].valid |-> !fine_shift_q[OffW-1])
 
     // delta2 is zero or has the sign of delta, so p is never negative
     `KT_ASSERT(delta2_sign,

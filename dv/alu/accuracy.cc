@@ -43,8 +43,10 @@ struct Result {
 
 using Source = std::function<void(int packet, uint16_t &len, uint16_t &iat)>;
 
+// One flow alone after reset, so its updates take the dither words from the seed on
 Result run(unsigned k, const Source &source) {
   alu::Stats stats;
+  alu::Dither dither;
   alu::RealFeature real_len, real_iat;
   Result result;
   for (int packet = 0; packet < kPackets; packet++) {
@@ -52,11 +54,11 @@ Result run(unsigned k, const Source &source) {
     source(packet, len, iat);
     uint32_t count = uint32_t(packet);
     if (packet == 0) {
-      stats = alu::apply(alu::kInit, stats, len, 0, 0, k);
+      stats = alu::apply(alu::kInit, stats, len, 0, 0, k, dither);
       real_len = alu::RealFeature{double(len), 0};
       real_iat = alu::RealFeature{};
     } else {
-      stats = alu::apply(alu::kUpdate, stats, len, iat, count, k);
+      stats = alu::apply(alu::kUpdate, stats, len, iat, count, k, dither);
       real_len = alu::update_real(real_len, len, count, k);
       real_iat = alu::update_real(real_iat, iat, int64_t(count) - 1, k);
     }

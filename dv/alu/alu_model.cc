@@ -79,6 +79,22 @@ double Var::value() const {
   return exp == 0 ? std::ldexp(double(man), -50) : std::ldexp(double(man), int(exp) - 51);
 }
 
+uint64_t Dither::take() {
+  uint64_t word = state_;
+  state_ ^= state_ << 13;
+  state_ ^= state_ >> 7;
+  state_ ^= state_ << 17;
+  return word;
+}
+
+FeatureDither len_dither(uint64_t word) {
+  return FeatureDither{uint32_t(word >> 52) & 0xFFF, uint32_t(word >> 44) & 0xFF};
+}
+
+FeatureDither iat_dither(uint64_t word) {
+  return FeatureDither{uint32_t(word >> 32) & 0xFFF, uint32_t(word >> 24) & 0xFF};
+}
+
 uint32_t seed(unsigned index) {
   static uint32_t table[1 << kSeedIndexBits];
   static bool ready = false;
@@ -122,7 +138,8 @@ Recip reciprocal(uint32_t m) {
   return r;
 }
 
-Feature update(const Feature &prior, uint16_t sample, int64_t count_before, unsigned k) {
+Feature update(const Feature &prior, uint16_t sample, int64_t count_before, unsigned k,
+               const FeatureDither &dither) {
   k = std::clamp(k, 8u, 12u);
   Feature next;
   if (count_before <= 0) {
@@ -145,9 +162,10 @@ Feature update(const Feature &prior, uint16_t sample, int64_t count_before, unsi
   if (!d.zero) {
     uint64_t product = uint64_t(d.man) * r.man;
     int shift = 30 - d.lead - r.lead;
-    uint64_t half = scale(product, 1 - shift);  // increment in units of 2^-18
-    uint64_t twice = 2 * prior.mean;
-    mean = d.negative ? (twice - half) >> 1 : (twice + half + 1) >> 1;
+    uint64_t step = scale(product, kMeanDitherBits - shift);  // units of 2^-29
+    uint64_t fine = scale(prior.mean, kMeanDitherBits) + dither.mean;
+    check(!d.negative || step <= fine, "mean below zero");
+    mean = (d.negative ? fine - step : fine + step) >> kMeanDitherBits;
   }
   next.mean = mean;
 
@@ -174,7 +192,7 @@ Feature update(const Feature &prior, uint16_t sample, int64_t count_before, unsi
   int g = t - 19;
   int64_t v_g = int64_t(scale(prior.var.man, (a - 19) - (g - kGuard)));
   int64_t q_g = int64_t(scale(q_man, (r.lead + l - 30) - (g - kGuard)));
-  int64_t sum = v_g + (int64_t(1) << (kGuard - 1)) + (diff < 0 ? -q_g : q_g);
+  int64_t sum = v_g + int64_t(dither.var) + (diff < 0 ? -q_g : q_g);
   check(sum >= 0, "negative variance");
   uint64_t n = uint64_t(sum) >> kGuard;
   check(n < (uint64_t(1) << 20), "variance grid overflow");
@@ -191,7 +209,7 @@ Feature update(const Feature &prior, uint16_t sample, int64_t count_before, unsi
 }
 
 Stats apply(Kind kind, const Stats &prior, uint16_t len, uint16_t iat, uint32_t count,
-            unsigned wexp) {
+            unsigned wexp, Dither &dither) {
   Stats next;
   switch (kind) {
     case kPass:
@@ -199,10 +217,12 @@ Stats apply(Kind kind, const Stats &prior, uint16_t len, uint16_t iat, uint32_t 
     case kInit:
       next.len.mean = uint64_t(len) << kMeanFrac;
       return next;
-    case kUpdate:
-      next.len = update(prior.len, len, int64_t(count), wexp);
-      next.iat = update(prior.iat, iat, int64_t(count) - 1, wexp);
+    case kUpdate: {
+      uint64_t word = dither.take();
+      next.len = update(prior.len, len, int64_t(count), wexp, len_dither(word));
+      next.iat = update(prior.iat, iat, int64_t(count) - 1, wexp, iat_dither(word));
       return next;
+    }
   }
   return next;
 }

@@ -17,6 +17,7 @@ module tb_alu;
     output longint new_iat_mean,
     output int new_iat_var
   );
+  import "DPI-C" function void alu_model_reset();
   import "DPI-C" function int alu_model_mean_code(input longint mean);
   import "DPI-C" function int alu_model_var_code(input int var_word);
 
@@ -69,6 +70,15 @@ module tb_alu;
   string scenario = "reset";
   string failed_scenarios[$];
 
+  // The largest encoding, (63, 0xFFFFF), lies above every variance that
+  // updates can reach, so it is drawn one unit lower
+  function automatic kt_var_t reachable(kt_var_t v);
+    if (v.exp == '1 && v.man == '1) begin
+      v.man = v.man - 1'b1;
+    end
+    return v;
+  endfunction
+
   function automatic kt_var_t random_var();
     kt_var_t v;
     int pick = $urandom_range(0, 9);
@@ -84,7 +94,7 @@ module tb_alu;
     if (pick == 2) begin
       v = '{exp: '1, man: '1};
     end
-    return v;
+    return reachable(v);
   endfunction
 
   function automatic kt_stats_t random_stats();
@@ -312,6 +322,8 @@ module tb_alu;
         if ($urandom_range(0, 3) == 0) begin
           s.len_var.man = s.len_var.exp != 0 ? '1 : KT_VAR_MAN_W'($urandom_range(0, 3));
         end
+        s.len_var = reachable(s.len_var);
+        s.iat_var = reachable(s.iat_var);
         state[entry] = s;
         last_slot[entry] = Never;
         count[entry] = $urandom_range(1, 6000);
@@ -336,6 +348,7 @@ module tb_alu;
       end
       repeat ($urandom_range(0, 2)) @(negedge clk);
       rst_n = 1'b0;
+      alu_model_reset();
       repeat ($urandom_range(1, 4)) @(negedge clk);
       expected.delete();
       for (int e = 0; e < Entries; e++) begin
@@ -421,6 +434,7 @@ module tb_alu;
       $display("tb_alu: seed %0d", seed);
     end
     void'($urandom(seed));
+    alu_model_reset();
     junk();
     reset_table();
     repeat (5) @(negedge clk);

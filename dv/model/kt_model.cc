@@ -84,6 +84,7 @@ void Model::reset(uint64_t cycle) {
   last_scanner_export_cycle_ = 0;
 
   for (Entry &e : table_) e = Entry{};
+  dither_ = kDitherSeed;
 
   packets_.clear();
   arrivals_.clear();
@@ -269,7 +270,8 @@ void Model::apply_packet(Packet &packet) {
       Entry &e = table_[base + unsigned(hit_way)];
       const uint32_t idle = packet.arrival - e.last;
       const uint16_t iat = uint16_t(std::min<uint32_t>(idle, kSampleMax));
-      const StatsStep step = stats_update(e.stats, e.real, e.count, parsed.length, iat, cfg.wexp);
+      const StatsStep step = stats_update(e.stats, e.real, e.count, parsed.length, iat, cfg.wexp,
+                                          dither_take(dither_));
       e.count = uint16_t(e.count == kSampleMax ? kSampleMax : e.count + 1);
       e.last = packet.arrival;
       e.stats = step.stats;

@@ -461,6 +461,7 @@ class Model {
 
   // table
   std::array<Entry, kPairs> table_{};
+  uint64_t dither_ = 0;  // rounding generator of the statistics, one step per update
 
   // packets, oldest first, packet_base_ is the id of packets_.front()
   std::deque<Packet> packets_;

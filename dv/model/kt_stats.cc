@@ -43,6 +43,14 @@ void normalize(uint64_t a, int &position, uint64_t &mantissa) {
 
 uint32_t reciprocal_seed(unsigned index) { return kSeed[index & 63]; }
 
+uint64_t dither_take(uint64_t &state) {
+  const uint64_t word = state;
+  state ^= state << 13;
+  state ^= state >> 7;
+  state ^= state << 17;
+  return word;
+}
+
 void reciprocal(uint32_t m, uint32_t &mantissa, int &exponent) {
   const int lm = lead(m);
   const uint64_t n = scale(m, 15 - lm);
@@ -57,7 +65,7 @@ void reciprocal(uint32_t m, uint32_t &mantissa, int &exponent) {
 }
 
 void feature_update(uint64_t &mean, uint32_t &variance, int samples, uint16_t x, unsigned k,
-                    bool &range_fault) {
+                    uint32_t mean_dither, uint32_t var_dither, bool &range_fault) {
   const int64_t target = int64_t(x) << kMeanFraction;
 
   // first sample
@@ -85,10 +93,11 @@ void feature_update(uint64_t &mean, uint32_t &variance, int samples, uint16_t x,
   if (D != 0) {
     normalize(uint64_t(std::llabs(D)), ld, d);
     const uint64_t Pm = d * R;
-    const int64_t h = int64_t(scale(Pm, ld + Lr - 29));
-    const int64_t twice = 2 * int64_t(mean);
-    const int64_t numerator = D > 0 ? twice + h + 1 : twice - h;
-    mean_next = uint64_t(numerator >= 0 ? numerator / 2 : -((-numerator + 1) / 2));
+    const int64_t Y = int64_t(scale(Pm, ld + Lr - 18));
+    const int64_t fine = int64_t(mean) * 4096 + int64_t(mean_dither & 0xFFF);
+    const int64_t numerator = D > 0 ? fine + Y : fine - Y;
+    if (numerator < 0) range_fault = true;
+    mean_next = uint64_t(numerator < 0 ? 0 : numerator / 4096);
   }
 
   // PRODUCT OF THE DELTAS
@@ -122,7 +131,8 @@ void feature_update(uint64_t &mean, uint32_t &variance, int samples, uint16_t x,
   const int G = T - 19;
   const uint64_t vg = scale(f, A - 11 - G);
   const uint64_t qg = scale(Q, Lr + L - 22 - G);
-  const int64_t S = dd >= 0 ? int64_t(vg) + 128 + int64_t(qg) : int64_t(vg) + 128 - int64_t(qg);
+  const int64_t V = int64_t(var_dither & 0xFF);
+  const int64_t S = dd >= 0 ? int64_t(vg) + V + int64_t(qg) : int64_t(vg) + V - int64_t(qg);
   if (S < 0) range_fault = true;
   const uint64_t N = S < 0 ? 0 : uint64_t(S) / 256;
   if (N >= (1u << 20)) range_fault = true;
@@ -165,15 +175,17 @@ StatsStep stats_first(uint16_t length) {
 }
 
 StatsStep stats_update(const Stats &prior, const StatsReal &prior_real, uint16_t count,
-                       uint16_t length, uint16_t iat, unsigned wexp) {
+                       uint16_t length, uint16_t iat, unsigned wexp, uint64_t dither) {
   StatsStep step;
   step.stats = prior;
   step.real = prior_real;
   const unsigned k = clamp_k(wexp);
   const int length_samples = count;
   const int iat_samples = int(count) - 1;
-  feature_update(step.stats.len_mean, step.stats.len_var, length_samples, length, k, step.range_fault);
-  feature_update(step.stats.iat_mean, step.stats.iat_var, iat_samples, iat, k, step.range_fault);
+  feature_update(step.stats.len_mean, step.stats.len_var, length_samples, length, k,
+                 uint32_t(dither >> 52), uint32_t(dither >> 44), step.range_fault);
+  feature_update(step.stats.iat_mean, step.stats.iat_var, iat_samples, iat, k,
+                 uint32_t(dither >> 32), uint32_t(dither >> 24), step.range_fault);
   feature_update_real(step.real.len_mean, step.real.len_var, length_samples, length, k);
   feature_update_real(step.real.iat_mean, step.real.iat_var, iat_samples, iat, k);
   step.exp_phase = length_samples >= (1 << k);

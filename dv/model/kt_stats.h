@@ -14,16 +14,23 @@ struct StatsStep {
   bool range_fault = false;  // an intermediate left the range the hardware has room for
 };
 
+// Rounding dither: reset value and the word of one update, which also
+// advances the generator
+constexpr uint64_t kDitherSeed = 0x9E3779B97F4A7C15ull;
+uint64_t dither_take(uint64_t &state);
+
 // First packet of a flow
 StatsStep stats_first(uint16_t length);
 
-// Packet of an existing flow. count is the flow's packet count before it.
+// Packet of an existing flow. count is the flow's packet count before it,
+// dither the word that the update takes.
 StatsStep stats_update(const Stats &prior, const StatsReal &prior_real, uint16_t count,
-                       uint16_t length, uint16_t iat, unsigned wexp);
+                       uint16_t length, uint16_t iat, unsigned wexp, uint64_t dither);
 
-// One feature, bit-exact. samples is c, the samples seen before this one.
+// One feature, bit-exact. samples is c, the samples seen before this one;
+// mean_dither has 12 bits and var_dither 8.
 void feature_update(uint64_t &mean, uint32_t &variance, int samples, uint16_t x, unsigned k,
-                    bool &range_fault);
+                    uint32_t mean_dither, uint32_t var_dither, bool &range_fault);
 void feature_update_real(double &mean, double &variance, int samples, uint16_t x, unsigned k);
 
 // Reciprocal of m (2 to 65536) as mantissa R and exponent Lr, r = R * 2^(Lr - 15)

@@ -423,18 +423,25 @@ void test_statistics() {
   }
   check(bounded, "reciprocal within (-2^-10.5, 0] for m 2 to 65536");
 
+  // the dither generator from reset
+  uint64_t dither = kDitherSeed;
+  const uint64_t first_word = dither_take(dither);
+  const uint64_t second_word = dither_take(dither);
+  check(first_word == kDitherSeed && second_word == 0xDC1B77AE0BF34DADull,
+        "dither: the seed, then one xorshift step");
+
   // flow of lengths 100, 200, 150 at IATs 10 and 20, worked by hand
   StatsStep s = stats_first(100);
   expect_equal(s.stats.len_mean, 13107200, "packet 1: length mean");
-  s = stats_update(s.stats, s.real, 1, 200, 10, 10);
+  s = stats_update(s.stats, s.real, 1, 200, 10, 10, first_word);
   expect_equal(s.stats.len_mean, 19660400, "packet 2: length mean");
   expect_equal(s.stats.len_var, (43u << 20) | 639992, "packet 2: length variance");
   expect_equal(s.stats.iat_mean, 1310720, "packet 2: IAT mean");
   expect_equal(s.stats.iat_var, 0, "packet 2: IAT variance");
   expect_equal(mean_code(s.stats.len_mean), 149, "packet 2: length mean code");
   expect_equal(var_code(s.stats.len_var), 44257, "packet 2: length variance code");
-  s = stats_update(s.stats, s.real, 2, 150, 20, 10);
-  expect_equal(s.stats.len_mean, 19660533, "packet 3: length mean");
+  s = stats_update(s.stats, s.real, 2, 150, 20, 10, second_word);
+  expect_equal(s.stats.len_mean, 19660534, "packet 3: length mean");
   expect_equal(s.stats.len_var, (42u << 20) | 853432, "packet 3: length variance");
   expect_equal(s.stats.iat_mean, 1966040, "packet 3: IAT mean");
   expect_equal(s.stats.iat_var, (36u << 20) | 819182, "packet 3: IAT variance");
@@ -445,10 +452,11 @@ void test_statistics() {
   // the switch to the exponential update
   Stats prior;
   prior.len_mean = uint64_t(64) << 17;
-  StatsStep before = stats_update(prior, StatsReal{}, 255, 64, 0, 8);
-  StatsStep after = stats_update(prior, StatsReal{}, 256, 64, 0, 8);
+  StatsStep before = stats_update(prior, StatsReal{}, 255, 64, 0, 8, kDitherSeed);
+  StatsStep after = stats_update(prior, StatsReal{}, 256, 64, 0, 8, kDitherSeed);
   check(!before.exp_phase && after.exp_phase, "k 8: exponential from the 257th packet");
-  check(stats_update(prior, StatsReal{}, 300, 64, 0, 3).exp_phase, "k below 8 clamps to 8");
+  check(stats_update(prior, StatsReal{}, 300, 64, 0, 3, kDitherSeed).exp_phase,
+        "k below 8 clamps to 8");
 
   // variance code order and a constant flow
   check(var_code((20u << 20) | 0x80000) < var_code((20u << 20) | 0xFFFFF) &&
@@ -464,6 +472,7 @@ void test_statistics() {
   for (unsigned k : {8u, 10u, 11u, 12u}) {
     for (int pattern_index = 0; pattern_index < 6; ++pattern_index) {
       StatsStep state = stats_first(0);
+      uint64_t flow_dither = kDitherSeed;
       for (unsigned count = 0; count < 4096; ++count) {
         uint16_t length = 0;
         uint16_t iat = 0;
@@ -481,7 +490,8 @@ void test_statistics() {
         if (count == 0)
           state = stats_first(length);
         else
-          state = stats_update(state.stats, state.real, uint16_t(count), length, iat, k);
+          state = stats_update(state.stats, state.real, uint16_t(count), length, iat, k,
+                               dither_take(flow_dither));
         in_range &= !state.range_fault;
         const double pairs[4][2] = {{mean_value(state.stats.len_mean), state.real.len_mean},
                                     {var_value(state.stats.len_var), state.real.len_var},
@@ -845,7 +855,7 @@ void test_flow() {
   const Entry &e = model.entry(v3.fields.flow);
   expect_equal(e.count, 3, "flow count");
   expect_equal(e.last, 1030, "flow last arrival");
-  expect_equal(e.stats.len_mean, 19660533, "flow length mean");
+  expect_equal(e.stats.len_mean, 19660534, "flow length mean");
   expect_equal(e.stats.len_var, (42u << 20) | 853432, "flow length variance");
   expect_equal(e.stats.iat_mean, 1966040, "flow IAT mean");
   expect_equal(e.stats.iat_var, (36u << 20) | 819182, "flow IAT variance");
