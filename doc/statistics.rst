@@ -244,8 +244,8 @@ is one unit of the mean's last place. It covers a variance of zero, which the
 bit-exact arithmetic gives exactly for a constant feature, and values that
 pass near zero.
 
-The unit tests check this bound after every packet of 4,096-packet flows, for
-k = 8, 10, 11 and 12 at time scale 0, with:
+The unit tests check this bound after every packet. Flows of 4,096 packets
+run at k = 8, 10, 11 and 12 at time scale 0, with:
 
 * lengths uniform on 64..98 and IATs uniform on 0..65535,
 * lengths 1000, then 1000 and 1010 alternating, with IATs repeating 6, 7, 7,
@@ -253,6 +253,25 @@ k = 8, 10, 11 and 12 at time scale 0, with:
 * constant lengths and IATs,
 * alternating extremes 0 and 65535, and rare large outliers.
 
-The worst relative error seen is 4.2e-4 (8 % of the bound), in an IAT
-variance of about 0.12 with k = 12. Constant features give a variance of
-exactly zero.
+Flows of 65,536 packets run at k = 8 and 12, far into the exponential phase,
+with:
+
+* the 6, 7, 7 flow above,
+* IAT means below one time unit: 0 or 1 at random (mean 1/2), 0, 0, 1
+  repeating (1/3), 1 with probability 1/4 (1/4) and 1 in 7 (1/7),
+* IATs 0, 1 or 2 at random, line-rate IATs of 6 or 7, uniform lengths and
+  IATs, rare large outliers, and a step of the IAT from 1000 to 1 halfway.
+
+The worst relative error at 4,096 packets is 4.2e-4 (8 % of the bound), in
+an IAT variance of about 0.12 with k = 12. At 65,536 packets it is 3.8e-3
+(76 % of the bound), in the IAT mean of 1/7 with k = 12. Constant features
+give a variance of exactly zero.
+
+The dither trades the bias of a fixed rounding for noise that does not grow
+with the length of the flow. The rounding error of one update has a mean of
+zero and a variance of at most a quarter of a squared unit of the last place,
+and the exponential average keeps about 2^(k - 1) updates of it. The mean
+therefore carries noise with a standard deviation of up to 2^((k - 3) / 2)
+units of 2^-17, or 1.7e-4 time units at k = 12. At k = 12 its peaks come near
+the bound for an IAT mean of 1/7 and pass it for IAT means below about 0.08
+time units, so the time scale should keep IAT means above that.

@@ -408,7 +408,8 @@ Targets
    * - Packet capacity during a flush under full load
      - Mpps and flush cycles
      - ``make test-targets`` (``flush_full_load``)
-   * - Means and variances within 0.5 % over 4,096-packet flows
+   * - Means and variances within 0.5 % over 4,096-packet and 65,536-packet
+       flows
      - Worst relative error against double precision
      - ``make accuracy``, ``make test-pcap``
    * - Entropy within 2^-8 of the formula

@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -9,7 +10,8 @@
 
 namespace {
 
-constexpr int kPackets = 4096;
+constexpr int kShortFlow = 4096;
+constexpr int kLongFlow = 65536;
 constexpr double kRelBound = 0.005;
 constexpr double kAbsBound = 1.0 / (1 << 17);
 
@@ -44,12 +46,12 @@ struct Result {
 using Source = std::function<void(int packet, uint16_t &len, uint16_t &iat)>;
 
 // One flow alone after reset, so its updates take the dither words from the seed on
-Result run(unsigned k, const Source &source) {
+Result run(unsigned k, int packets, const Source &source) {
   alu::Stats stats;
   alu::Dither dither;
   alu::RealFeature real_len, real_iat;
   Result result;
-  for (int packet = 0; packet < kPackets; packet++) {
+  for (int packet = 0; packet < packets; packet++) {
     uint16_t len = 0, iat = 0;
     source(packet, len, iat);
     uint32_t count = uint32_t(packet);
@@ -71,7 +73,7 @@ Result run(unsigned k, const Source &source) {
 }
 
 void show(const char *what, const Worst &w) {
-  std::printf("    %-9s rel %.3e at packet %4d (%.6g vs %.6g), %.1f%% of the bound\n", what, w.rel,
+  std::printf("    %-9s rel %.3e at packet %5d (%.6g vs %.6g), %.1f%% of the bound\n", what, w.rel,
               w.packet, w.got, w.want, 100 * w.err);
 }
 
@@ -82,6 +84,7 @@ int main() {
     std::string name;
     Source source;
     std::vector<unsigned> ks;
+    int packets = kShortFlow;
   };
   std::mt19937 gen(1);
   std::vector<Case> cases;
@@ -123,26 +126,95 @@ int main() {
                    },
                    {8, 12}});
 
-  bool all = true;
-  Worst overall;
+  // Long flows, far into the exponential phase
+  const std::vector<unsigned> long_ks = {8, 12};
+  cases.push_back({"long: lengths 1000 then 1000/1010 alternating, IAT 6,7,7",
+                   [](int packet, uint16_t &len, uint16_t &iat) {
+                     len = (packet == 0 || packet % 2) ? 1000 : 1010;
+                     iat = (packet % 3 == 1) ? 6 : 7;
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 0 or 1 at random (mean 1/2)",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = uint16_t(64 + gen() % 35);
+                     iat = uint16_t(gen() & 1);
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 0, 0, 1 repeating (mean 1/3)",
+                   [](int packet, uint16_t &len, uint16_t &iat) {
+                     len = 64;
+                     iat = (packet % 3 == 2) ? 1 : 0;
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 1 with probability 1/4, else 0 (mean 1/4)",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = 1500;
+                     iat = uint16_t(gen() % 4 == 0);
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 1 in 7 (mean 1/7)",
+                   [](int packet, uint16_t &len, uint16_t &iat) {
+                     len = 64;
+                     iat = (packet % 7 == 0) ? 1 : 0;
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 0, 1 or 2 at random (mean 1)",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = uint16_t(64 + gen() % 1437);
+                     iat = uint16_t(gen() % 3);
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: line rate, IAT 6 or 7 at random",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = 46;
+                     iat = uint16_t(6 + (gen() % 4 == 0));
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: lengths uniform 64..98, IAT uniform 0..65535",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = uint16_t(64 + gen() % 35);
+                     iat = uint16_t(gen() & 0xFFFF);
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: IAT 1000 for half the flow, then 1",
+                   [](int packet, uint16_t &len, uint16_t &iat) {
+                     len = (packet < kLongFlow / 2) ? 9000 : 64;
+                     iat = (packet < kLongFlow / 2) ? 1000 : 1;
+                   },
+                   long_ks, kLongFlow});
+  cases.push_back({"long: rare bursts, length 64 with one 9000 in 500, IAT 10 with spikes",
+                   [&gen](int, uint16_t &len, uint16_t &iat) {
+                     len = (gen() % 500 == 0) ? 9000 : 64;
+                     iat = (gen() % 300 == 0) ? 50000 : 10;
+                   },
+                   long_ks, kLongFlow});
+
+  int passed = 0, failed = 0;
+  std::map<std::pair<int, unsigned>, Worst> worst;  // by flow length and k
   for (const Case &c : cases) {
     for (unsigned k : c.ks) {
-      Result r = run(k, c.source);
-      std::printf("%s, k = %u: %s\n", c.name.c_str(), k, r.pass() ? "ok" : "FAIL");
+      Result r = run(k, c.packets, c.source);
+      std::printf("%s, k = %u, %d packets: %s\n", c.name.c_str(), k, c.packets,
+                  r.pass() ? "ok" : "FAIL");
       show("len mean", r.len_mean);
       show("len var", r.len_var);
       show("iat mean", r.iat_mean);
       show("iat var", r.iat_var);
+      Worst &group = worst[{c.packets, k}];
       for (const Worst *w : {&r.len_mean, &r.len_var, &r.iat_mean, &r.iat_var}) {
-        if (w->err > overall.err) {
-          overall = *w;
+        if (w->err > group.err) {
+          group = *w;
         }
       }
-      all = all && r.pass();
+      (r.pass() ? passed : failed)++;
     }
   }
-  std::printf("worst: rel %.3e, %.1f%% of the bound (0.5%% relative or 2^-17 absolute)\n",
-              overall.rel, 100 * overall.err);
-  std::printf("%d passed, %d failed\n", all ? 1 : 0, all ? 0 : 1);
-  return all ? 0 : 1;
+
+  std::printf("worst error, against 0.5%% relative or 2^-17 absolute:\n");
+  for (const auto &[key, w] : worst) {
+    std::printf("  %5d packets, k = %2u: rel %.3e, %.1f%% of the bound\n", key.first, key.second,
+                w.rel, 100 * w.err);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
 }
