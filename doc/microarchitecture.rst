@@ -154,8 +154,10 @@ Cycle  Work
 8      Product delta x delta2 (slot phase 2)
 9      Variance read, grid alignment, operands of the third product
        registered
-10     Product (p - var) x r (slot phase 1), shifted onto the result grid
-11     Add and normalize (a shift of at most three places)
+10     Product (p - var) x r (slot phase 1). Old variance moved onto the
+       result grid with the dither.
+11     Product shifted onto the result grid, then add and normalize (a
+       shift of at most three places)
 12     Result. The variance recurrence is cycles 9 to 12.
 =====  ======================================================================
 
@@ -167,6 +169,10 @@ it outright. At cycle 2 it subtracts the predecessor's step inside its own
 delta add. The step already holds the rounding of the mean update, so the
 delta is exactly x - mean'. This keeps the shift of the product and the
 mean add in different stages.
+
+Each product is registered as it leaves its multiplier, so a multiply
+stage holds the multiply alone. The shift of the third product onto the
+result grid shares cycle 11 with the add and the normalization.
 
 The reciprocal writes its Newton step r0 x (2 - m x r0) as
 z x 2^28 - n x z^2. Each table entry holds z^2 as six signed powers of two,

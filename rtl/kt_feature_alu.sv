@@ -28,8 +28,8 @@ module kt_feature_alu
   // exactly x - mean'.
   //
   // Multiplier operands are chosen and registered in the cycle before each
-  // product, and the product of DiffMul leaves the multiplier already shifted
-  // onto the variance grid.
+  // product. Every product is registered as it leaves the multiplier, and
+  // VarAdd shifts the product of DiffMul onto the variance grid.
   localparam int unsigned Last = KT_ALU_LAT;
   localparam int unsigned MeanSrc = 1;  // x - mean against the source, both signs
   localparam int unsigned RecipOut = 2;  // reciprocal captured
@@ -43,7 +43,7 @@ module kt_feature_alu
   localparam int unsigned VarMul = 8;  // delta * delta2
   localparam int unsigned VarUse = 9;  // p - var on a common grid
   localparam int unsigned DiffMul = 10;  // (p - var) * r
-  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, normalized
+  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, shifted, added, normalized
   localparam int unsigned Features = 2;  // 0: length, 1: IAT
 
   if (MeanMul % KT_SLOT == VarMul % KT_SLOT || MeanMul % KT_SLOT == DiffMul % KT_SLOT
@@ -327,7 +327,7 @@ module kt_feature_alu
 
     // Registers read one stage later
     logic [ManW-1:0] mul_a_q, mul_b_q;
-    logic [RShiftW-1:0] product_shift_q;  // qg = Q * 2^-shift, at DiffMul only
+    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-shift, VarUse to VarAdd
     logic [  ProdW-1:0] product_q;
     logic [GapW-1:0] gap_q, gap_neg_q;  // x * 2^17 - source, both signs
     logic [OffW-1:0] fine_shift_q;  // increment in units of 2^-29 = product * 2^(12 - shift)
@@ -380,15 +380,12 @@ module kt_feature_alu
       end
     end
 
-    // The product of DiffMul is shifted onto the variance grid here, so
-    // that VarAdd holds only its add and the normalization.
     assign product = mul_a_q * mul_b_q;
 
     always_ff @(posedge clk_i) begin
-      mul_a_q         <= mul_a;
-      mul_b_q         <= mul_b;
-      product_shift_q <= mul_diff_q ? diff_shift : '0;
-      product_q       <= product >> product_shift_q;
+      mul_a_q   <= mul_a;
+      mul_b_q   <= mul_b;
+      product_q <= product;
     end
 
     // STAGE MeanSrc: x - mean against the stored, forwarded or base mean
@@ -620,15 +617,15 @@ module kt_feature_alu
     always_ff @(posedge clk_i) begin
       var_shift_q <= var_shift;
       if (at_phase[VarUse%KT_SLOT]) begin
-        diff_neg_q  <= diff_pos[ManW];
-        exp0_q      <= exp0;
-        var_prior_q <= var_in;
+        diff_neg_q   <= diff_pos[ManW];
+        diff_shift_q <= diff_shift;
+        exp0_q       <= exp0;
+        var_prior_q  <= var_in;
       end
     end
 
-    // STAGE DiffMul: (p - var) * r on the multiplier and onto the result grid,
-    // var onto that grid with the dither, exponent and offset
-    // candidates for the next op
+    // STAGE DiffMul: (p - var) * r on the multiplier, var onto the result grid
+    // with the dither, exponent and offset candidates for the next op
     logic [GridW-1:0] var_grid;
     logic signed [OffW-1:0] k_next;
 
@@ -650,7 +647,8 @@ module kt_feature_alu
       u_pass_q <= $signed(OffW'(exp_floor(var_prior_q.exp))) - k_next;
     end
 
-    // STAGE VarAdd: var' = var + (p - var) * r, rounded and normalized
+    // STAGE VarAdd: (p - var) * r onto the result grid, var' = var + (p - var) * r,
+    // rounded and normalized
     logic [GridW-1:0] diff_grid;
     logic [ SumW-1:0] var_sum;
     logic [VManW-1:0] grid_man, norm_man;
@@ -660,7 +658,7 @@ module kt_feature_alu
     logic signed [OffW-1:0] u_next;
     logic [Guard-1:0] var_sum_unused;  // below the result grid
 
-    assign diff_grid = GridW'(product_q);
+    assign diff_grid = GridW'(product_q >> diff_shift_q);
     assign var_sum = diff_neg_q ? {2'b0, var_grid_q} - {2'b0, diff_grid}
         : {2'b0, var_grid_q} + {2'b0, diff_grid};
     assign grid_man = var_sum[GridW-1:Guard];
