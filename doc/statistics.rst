@@ -139,15 +139,14 @@ Let D = x * 2^17 - M, a signed integer. If D = 0, then M' = M. Otherwise:
 #. M' = floor((2^12 * M + Y + Um) / 2^12) if D > 0, and
    M' = floor((2^12 * M - Y + Um) / 2^12) if D < 0.
 
-Step 4 rounds the increment up with a probability equal to its fraction
-Y mod 2^12 over 2^12 (D > 0), or down with the same probability (D < 0), so
-on average M' moves by exactly Y * 2^-29. A fixed rounding rule would not do
-this. With r = 2^-k, round to nearest leaves the mean wherever abs(D) is below
-2^(k - 1), a dead band of 2^-6 time units at k = 12, and the mean of a
-sub-unit IAT settles at an edge of that band instead of at its value. With
-the dither, a constant x is reached exactly and then held, because D = 0
-leaves the mean alone. M' lies between M and x * 2^17, so it never leaves
-the format.
+Step 4 rounds the size of the step up with a probability of
+(Y mod 2^12) / 2^12 and down otherwise, so on average M' - M is exactly
+sign(D) * Y * 2^-12 units. A fixed rule cannot do this. With r = 2^-k, round
+to nearest stops the mean wherever abs(D) is below 2^(k - 1) units, a dead
+band of 2^-6 time units at k = 12, and the mean of a sub-unit IAT settles at
+an edge of that band instead of at its value. With the dither a constant x
+is reached exactly and then held, because D = 0 leaves the mean alone. M'
+lies between M and x * 2^17, so it never leaves the format.
 
 Variance
 --------
