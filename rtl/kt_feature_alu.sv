@@ -28,22 +28,22 @@ module kt_feature_alu
   // exactly x - mean'.
   //
   // Multiplier operands are chosen and registered in the cycle before each
-  // product, and the product of DiffMul leaves the multiplier already shifted
-  // onto the variance grid.
+  // product. Every product is registered as it leaves the multiplier, and
+  // VarAdd shifts the product of DiffMul onto the variance grid.
   localparam int unsigned Last = KT_ALU_LAT;
   localparam int unsigned MeanSrc = 1;  // x - mean against the source, both signs
   localparam int unsigned RecipOut = 2;  // reciprocal captured
   localparam int unsigned MeanUse = 2;  // delta = x - mean, normalized
   localparam int unsigned MeanMul = 3;  // delta * r
   localparam int unsigned MeanRead = 3;  // prior mean and base
-  localparam int unsigned MeanStep = 4;  // step = +-round(|delta| * r), shifted
+  localparam int unsigned MeanStep = 4;  // step = +-|delta| * r, shifted and dithered
   localparam int unsigned MeanAdd = 5;  // mean' = base + step
   localparam int unsigned MeanOut = 6;  // mean' in a register
   localparam int unsigned Delta2 = 6;  // delta2 = x - mean', normalized one stage later
   localparam int unsigned VarMul = 8;  // delta * delta2
   localparam int unsigned VarUse = 9;  // p - var on a common grid
   localparam int unsigned DiffMul = 10;  // (p - var) * r
-  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, normalized
+  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, shifted, added, normalized
   localparam int unsigned Features = 2;  // 0: length, 1: IAT
 
   if (MeanMul % KT_SLOT == VarMul % KT_SLOT || MeanMul % KT_SLOT == DiffMul % KT_SLOT
@@ -81,6 +81,12 @@ module kt_feature_alu
   localparam int unsigned GridW = VManW + Guard;  // variance sum on that grid
   localparam int unsigned SumW = GridW + 2;
   localparam int unsigned ExpMax = (1 << ExpW) - 1;
+  localparam int unsigned FineW = 12;  // bits of the mean increment below the last place
+  localparam int unsigned FineStepW = ProdW + FineW;
+  localparam int unsigned DitherW = 64;
+  localparam int unsigned MeanDitherW = FineW;
+  localparam int unsigned VarDitherW = Guard;
+  localparam logic [DitherW-1:0] DitherSeed = 64'h9E37_79B9_7F4A_7C15;
 
   typedef struct packed {
     logic             neg;
@@ -191,6 +197,24 @@ module kt_feature_alu
     end
   end
 
+  // Rounding dither, one xorshift step per update op. The op takes the word
+  // before the step.
+  logic [DitherW-1:0] dither_q, dither_next;
+
+  always_comb begin
+    dither_next = dither_q ^ (dither_q << 13);
+    dither_next = dither_next ^ (dither_next >> 7);
+    dither_next = dither_next ^ (dither_next << 17);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dither_q <= DitherSeed;
+    end else if (op_i.valid && op_i.kind == ALU_UPDATE) begin
+      dither_q <= dither_next;
+    end
+  end
+
   // Selects decoded a cycle early, so the operand registers and the variance
   // read do not wait for them
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,6 +270,8 @@ module kt_feature_alu
   logic [SampleW-1:0] sample_q[slot_of(Delta2, 0)+1][Features];
   logic [MeanW-1:0] stats_mean_q[Features];
   kt_var_t stats_var_q[slot_of(VarMul, 0)+1][Features];
+  logic [MeanDitherW-1:0] mean_dither_q[slot_of(MeanStep, 0)+1][Features];
+  logic [VarDitherW-1:0] var_dither_q[slot_of(DiffMul, 0)+1][Features];
 
   always_ff @(posedge clk_i) begin
     stats_mean_q[0] <= stats_i.len_mean;
@@ -255,11 +281,21 @@ module kt_feature_alu
       sample_q[0][1]    <= op_i.iat;
       stats_var_q[0][0] <= stats_i.len_var;
       stats_var_q[0][1] <= stats_i.iat_var;
+      for (int f = 0; f < Features; f++) begin
+        mean_dither_q[0][f] <= dither_q[DitherW-1-f*(MeanDitherW+VarDitherW)-:MeanDitherW];
+        var_dither_q[0][f]  <= dither_q[DitherW-1-MeanDitherW-f*(MeanDitherW+VarDitherW)-:VarDitherW];
+      end
       for (int j = 1; j <= slot_of(Delta2, 0); j++) begin
         sample_q[j] <= sample_q[j-1];
       end
       for (int j = 1; j <= slot_of(VarMul, 0); j++) begin
         stats_var_q[j] <= stats_var_q[j-1];
+      end
+      for (int j = 1; j <= slot_of(MeanStep, 0); j++) begin
+        mean_dither_q[j] <= mean_dither_q[j-1];
+      end
+      for (int j = 1; j <= slot_of(DiffMul, 0); j++) begin
+        var_dither_q[j] <= var_dither_q[j-1];
       end
     end
   end
@@ -291,10 +327,10 @@ module kt_feature_alu
 
     // Registers read one stage later
     logic [ManW-1:0] mul_a_q, mul_b_q;
-    logic [RShiftW-1:0] product_shift_q;  // qg = Q * 2^-shift, at DiffMul only
+    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-shift, VarUse to VarAdd
     logic [  ProdW-1:0] product_q;
     logic [GapW-1:0] gap_q, gap_neg_q;  // x * 2^17 - source, both signs
-    logic signed [OffW-1:0] mean_shift_q;  // increment = product * 2^-(shift - 1)
+    logic [OffW-1:0] fine_shift_q;  // increment in units of 2^-29 = product * 2^(12 - shift)
     logic [StepW-1:0] step_q;
     logic [StepW-1:0] handoff_q;  // the step, if the next op takes it
     kt_var_t var_pre_q;
@@ -344,15 +380,12 @@ module kt_feature_alu
       end
     end
 
-    // The product of DiffMul is shifted onto the variance grid here, so
-    // that VarAdd holds only its add and the normalization.
     assign product = mul_a_q * mul_b_q;
 
     always_ff @(posedge clk_i) begin
-      mul_a_q         <= mul_a;
-      mul_b_q         <= mul_b;
-      product_shift_q <= mul_diff_q ? diff_shift : '0;
-      product_q       <= product >> product_shift_q;
+      mul_a_q   <= mul_a;
+      mul_b_q   <= mul_b;
+      product_q <= product;
     end
 
     // STAGE MeanSrc: x - mean against the stored, forwarded or base mean
@@ -426,7 +459,7 @@ module kt_feature_alu
     end
 
     always_ff @(posedge clk_i) begin
-      mean_shift_q <= OffW'(r_shift_mul) + OffW'(29) - OffW'(lead_mul);
+      fine_shift_q <= OffW'(r_shift_mul) + OffW'(30) - OffW'(lead_mul);
       if (at_phase[RecipOut%KT_SLOT]) begin
         r_man_q[0]   <= recip_man[f];
         r_shift_q[0] <= recip_shift[f];
@@ -446,20 +479,29 @@ module kt_feature_alu
       end
     end
 
-    // STAGE MeanStep: step = +-round(|delta| * r) on the doubled grid. Only an
-    // update past the first sample moves the mean.
-    logic [MeanW:0] half_step;  // |delta| * r in units of 2^-18
+    // STAGE MeanStep: step = +-|delta| * r to twelve bits below the last place
+    // of the mean, kept as the whole part over the carry of the dithered
+    // fraction. A negative step is inverted, and the set bit below the dither
+    // makes up the one that the inversion drops. Only an update past the
+    // first sample moves the mean.
+    logic [FineStepW-1:0] fine_step;  // |delta| * r in units of 2^-29
+    logic [FineW:0] fine_low;
+    logic [FineW+1:0] fine_sum;  // carry of the dithered fraction on top
     logic [StepW-1:0] step;
-    logic stepping;
+    logic step_neg, stepping, fine_unused;
 
-    assign half_step = (mean_shift_q < 0) ? (MeanW + 1)'({product_q, 1'b0})
-        : (MeanW + 1)'(product_q >> mean_shift_q);
+    assign fine_step = {product_q, FineW'(0)} >> fine_shift_q;
+    assign step_neg = delta_q[slot_of(MeanStep, MeanUse)].neg;
+    assign fine_low = step_neg ? {~fine_step[FineW-1:0], 1'b1} : {fine_step[FineW-1:0], 1'b0};
+    assign fine_sum = {1'b0, mean_dither_q[slot_of(MeanStep, 0)][f], 1'b1} + {1'b0, fine_low};
+    assign fine_unused = ^fine_sum[FineW:0];
     assign stepping = ctrl_q[MeanStep].kind == ALU_UPDATE && !ctrl_q[MeanStep].first[f];
 
     always_comb begin
       step = '0;
       if (stepping) begin
-        step = delta_q[slot_of(MeanStep, MeanUse)].neg ? {1'b1, ~half_step} : {1'b0, half_step};
+        step = step_neg ? {2'b11, ~fine_step[FineStepW-1:FineW], fine_sum[FineW+1]}
+            : {2'b00, fine_step[FineStepW-1:FineW], fine_sum[FineW+1]};
       end
     end
 
@@ -468,10 +510,9 @@ module kt_feature_alu
       handoff_q <= (ctrl_q[MeanStep-KT_SLOT].fwd == KT_FWD_W'(1)) ? step : '0;
     end
 
-    // STAGE MeanAdd: mean' = floor((2 * base + 1 + step) / 2), which rounds
-    // the increment half away from zero
+    // STAGE MeanAdd: mean' = base + whole part + carry
     logic [StepW-1:0] mean_sum;
-    logic mean_sum_unused;  // carry out and the dropped half
+    logic mean_sum_unused;  // carry out and the bit below the last place
 
     assign mean_sum = {1'b0, base_q, 1'b1} + step_q;
     assign mean_sum_unused = ^{mean_sum[StepW-1], mean_sum[0]};
@@ -576,15 +617,15 @@ module kt_feature_alu
     always_ff @(posedge clk_i) begin
       var_shift_q <= var_shift;
       if (at_phase[VarUse%KT_SLOT]) begin
-        diff_neg_q  <= diff_pos[ManW];
-        exp0_q      <= exp0;
-        var_prior_q <= var_in;
+        diff_neg_q   <= diff_pos[ManW];
+        diff_shift_q <= diff_shift;
+        exp0_q       <= exp0;
+        var_prior_q  <= var_in;
       end
     end
 
-    // STAGE DiffMul: (p - var) * r on the multiplier and onto the result grid,
-    // var onto that grid with the rounding half, exponent and offset
-    // candidates for the next op
+    // STAGE DiffMul: (p - var) * r on the multiplier, var onto the result grid
+    // with the dither, exponent and offset candidates for the next op
     logic [GridW-1:0] var_grid;
     logic signed [OffW-1:0] k_next;
 
@@ -593,7 +634,7 @@ module kt_feature_alu
         : GridW'({var_prior_q.man, 7'b0} >> (OffW'(7) - var_shift_q));
 
     always_ff @(posedge clk_i) begin
-      var_grid_q <= var_grid + GridW'(1 << (Guard - 1));
+      var_grid_q <= var_grid + GridW'(var_dither_q[slot_of(DiffMul, 0)][f]);
       for (int s = 0; s < 4; s++) begin
         logic [BiasW-1:0] exp_s;
         exp_s = exp0_q - BiasW'(s);
@@ -606,7 +647,8 @@ module kt_feature_alu
       u_pass_q <= $signed(OffW'(exp_floor(var_prior_q.exp))) - k_next;
     end
 
-    // STAGE VarAdd: var' = var + (p - var) * r, rounded and normalized
+    // STAGE VarAdd: (p - var) * r onto the result grid, var' = var + (p - var) * r,
+    // rounded and normalized
     logic [GridW-1:0] diff_grid;
     logic [ SumW-1:0] var_sum;
     logic [VManW-1:0] grid_man, norm_man;
@@ -616,7 +658,7 @@ module kt_feature_alu
     logic signed [OffW-1:0] u_next;
     logic [Guard-1:0] var_sum_unused;  // below the result grid
 
-    assign diff_grid = GridW'(product_q);
+    assign diff_grid = GridW'(product_q >> diff_shift_q);
     assign var_sum = diff_neg_q ? {2'b0, var_grid_q} - {2'b0, diff_grid}
         : {2'b0, var_grid_q} + {2'b0, diff_grid};
     assign grid_man = var_sum[GridW-1:Guard];
@@ -657,6 +699,8 @@ module kt_feature_alu
         end
       end
     end
+
+    `KT_ASSERT(step_shift_in_range, ctrl_q[MeanStep].valid |-> !fine_shift_q[OffW-1])
 
     // delta2 is zero or has the sign of delta, so p is never negative
     `KT_ASSERT(delta2_sign,

@@ -423,18 +423,25 @@ void test_statistics() {
   }
   check(bounded, "reciprocal within (-2^-10.5, 0] for m 2 to 65536");
 
+  // the dither generator from reset
+  uint64_t dither = kDitherSeed;
+  const uint64_t first_word = dither_take(dither);
+  const uint64_t second_word = dither_take(dither);
+  check(first_word == kDitherSeed && second_word == 0xDC1B77AE0BF34DADull,
+        "dither: the seed, then one xorshift step");
+
   // flow of lengths 100, 200, 150 at IATs 10 and 20, worked by hand
   StatsStep s = stats_first(100);
   expect_equal(s.stats.len_mean, 13107200, "packet 1: length mean");
-  s = stats_update(s.stats, s.real, 1, 200, 10, 10);
+  s = stats_update(s.stats, s.real, 1, 200, 10, 10, first_word);
   expect_equal(s.stats.len_mean, 19660400, "packet 2: length mean");
   expect_equal(s.stats.len_var, (43u << 20) | 639992, "packet 2: length variance");
   expect_equal(s.stats.iat_mean, 1310720, "packet 2: IAT mean");
   expect_equal(s.stats.iat_var, 0, "packet 2: IAT variance");
   expect_equal(mean_code(s.stats.len_mean), 149, "packet 2: length mean code");
   expect_equal(var_code(s.stats.len_var), 44257, "packet 2: length variance code");
-  s = stats_update(s.stats, s.real, 2, 150, 20, 10);
-  expect_equal(s.stats.len_mean, 19660533, "packet 3: length mean");
+  s = stats_update(s.stats, s.real, 2, 150, 20, 10, second_word);
+  expect_equal(s.stats.len_mean, 19660534, "packet 3: length mean");
   expect_equal(s.stats.len_var, (42u << 20) | 853432, "packet 3: length variance");
   expect_equal(s.stats.iat_mean, 1966040, "packet 3: IAT mean");
   expect_equal(s.stats.iat_var, (36u << 20) | 819182, "packet 3: IAT variance");
@@ -445,10 +452,11 @@ void test_statistics() {
   // the switch to the exponential update
   Stats prior;
   prior.len_mean = uint64_t(64) << 17;
-  StatsStep before = stats_update(prior, StatsReal{}, 255, 64, 0, 8);
-  StatsStep after = stats_update(prior, StatsReal{}, 256, 64, 0, 8);
+  StatsStep before = stats_update(prior, StatsReal{}, 255, 64, 0, 8, kDitherSeed);
+  StatsStep after = stats_update(prior, StatsReal{}, 256, 64, 0, 8, kDitherSeed);
   check(!before.exp_phase && after.exp_phase, "k 8: exponential from the 257th packet");
-  check(stats_update(prior, StatsReal{}, 300, 64, 0, 3).exp_phase, "k below 8 clamps to 8");
+  check(stats_update(prior, StatsReal{}, 300, 64, 0, 3, kDitherSeed).exp_phase,
+        "k below 8 clamps to 8");
 
   // variance code order and a constant flow
   check(var_code((20u << 20) | 0x80000) < var_code((20u << 20) | 0xFFFFF) &&
@@ -464,6 +472,7 @@ void test_statistics() {
   for (unsigned k : {8u, 10u, 11u, 12u}) {
     for (int pattern_index = 0; pattern_index < 6; ++pattern_index) {
       StatsStep state = stats_first(0);
+      uint64_t flow_dither = kDitherSeed;
       for (unsigned count = 0; count < 4096; ++count) {
         uint16_t length = 0;
         uint16_t iat = 0;
@@ -481,7 +490,8 @@ void test_statistics() {
         if (count == 0)
           state = stats_first(length);
         else
-          state = stats_update(state.stats, state.real, uint16_t(count), length, iat, k);
+          state = stats_update(state.stats, state.real, uint16_t(count), length, iat, k,
+                               dither_take(flow_dither));
         in_range &= !state.range_fault;
         const double pairs[4][2] = {{mean_value(state.stats.len_mean), state.real.len_mean},
                                     {var_value(state.stats.len_var), state.real.len_var},
@@ -704,6 +714,40 @@ void test_registers() {
   expect_equal(read(kRegStatus).data & 4, 0, "commit refused with the flush");
 }
 
+// TSCALE WRITES AND FIRST BEATS
+void test_tscale_first_beat() {
+  section("TSCALE writes and first beats");
+  Model model;
+  uint64_t cycle = 10;
+  model.reset(cycle);
+  cycle += 3000;
+  Bytes arp = ethernet(0x0806);
+  arp.resize(60, 0);
+  check(!Model::parse_only(arp).keyed, "ARP frame is not keyed");
+
+  // IDLE does not see a first beat in its own cycle, a TSCALE write sees it one cycle later
+  model.packet(arp, -1, 0, 5000, ++cycle);
+  const ApbResult status = model.apb_read(kRegStatus, cycle);
+  check((status.data_mask & 0x40) && (status.data & 0x40), "IDLE high in the cycle of a first beat");
+  const ApbResult after = model.apb_write(kRegTscale, 3, 0xF, ++cycle);
+  check(after.slverr_known && after.slverr, "TSCALE change one cycle after a first beat");
+  model.last_beat(cycle);
+  const ExpectedVerdict verdict = model.next_verdict();
+  check(verdict.fields.not_keyed, "ARP verdict");
+  model.drain(cycle += 20);
+  cycle += 10;
+  check(!model.apb_write(kRegTscale, 3, 0xF, ++cycle).slverr, "TSCALE change once the packet left");
+  check(model.errors().empty(), "no model error so far");
+
+  // A first beat in the access phase of a TSCALE write is a design error
+  model.packet(arp, -1, 0, 6000, ++cycle);
+  model.apb_write(kRegTscale, 3, 0xF, cycle);
+  check(model.errors().size() == 1, "first beat in a TSCALE access phase reported");
+  model.packet(arp, -1, 0, 6100, ++cycle);
+  model.apb_write(kRegTscale, 3, 0x3, cycle);
+  check(model.errors().size() == 2, "also for a write refused for its strobes");
+}
+
 // OPERATION ORDER AND CHECKER
 struct Traffic {
   Bytes frame;
@@ -845,7 +889,7 @@ void test_flow() {
   const Entry &e = model.entry(v3.fields.flow);
   expect_equal(e.count, 3, "flow count");
   expect_equal(e.last, 1030, "flow last arrival");
-  expect_equal(e.stats.len_mean, 19660533, "flow length mean");
+  expect_equal(e.stats.len_mean, 19660534, "flow length mean");
   expect_equal(e.stats.len_var, (42u << 20) | 853432, "flow length variance");
   expect_equal(e.stats.iat_mean, 1966040, "flow IAT mean");
   expect_equal(e.stats.iat_var, (36u << 20) | 819182, "flow IAT variance");
@@ -1094,6 +1138,7 @@ int main() {
   test_tree();
   test_records();
   test_registers();
+  test_tscale_first_beat();
   test_operation_order();
   test_flow();
   test_flush();
