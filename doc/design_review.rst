@@ -150,3 +150,154 @@ Second review
      - The specification requires the source and the packet sink to be reset
        with the block, and the first beat after reset starts a frame.
      - ``reset_mid_traffic``
+
+Policer and pacing engine
+=========================
+
+The engine's plan was reviewed in the same way, by a reviewer who got the
+requirements, the plan and the classifier's specification. The findings are
+E1 to E9. Test names are those of ``make test-pol`` unless another target is
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Meters keyed by the classifier's flow index and reset on its new-flow
+       flag. 16,384 flows at 2 Mb/s miss on every packet in the classifier, so
+       every packet resets its meter and passes green against a 1 Mb/s
+       policer. The engine held 8,192 flows, not 16K.
+     - serious
+     - The engine keeps 16,384 contexts of its own (4 ways x 4,096 sets),
+       keyed by its own hash through the classifier's parser. A miss takes
+       only an invalid or idle way, and a flow that finds none is metered on
+       its class's shared pair.
+     - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_five_colliding``,
+       ``e1_paced_flow_aged_out``
+   * - E2
+     - A scrub clamped TATs against the current time while older packets
+       waited at issue. After a 20 us ``m_pvd`` stall with 5 us tolerances, a
+       packet of a long-idle flow turns red where serial application gives
+       green.
+     - serious
+     - A scrub invalidates only contexts whose TATs are both at or below
+       ``t_ref`` minus the largest tolerance, with ``t_ref`` the first-beat
+       time of the oldest packet not yet issued.
+     - ``e2_stall_with_scrub``; ``make model``
+   * - E3
+     - A new-flow verdict of a class without profile reset nothing, and the
+       flow's next packet inherited the previous flow's pacing backlog.
+     - moderate
+     - Meters no longer depend on the classifier's new-flow flag, and a way is
+       reused only when invalid or idle.
+     - ``e3_unmetered_then_pacer`` and the E1 tests
+   * - E4
+     - L x T formed before issue from the configuration of that cycle, while
+       the snapshot was taken at issue, and a profile of two APB words seen
+       half written.
+     - moderate
+     - The class-map entry and profiles are taken once, when the verdict is
+       accepted, and carried with the packet. A profile is written through a
+       shadow committed by its last word.
+     - ``e4_writes_around_acceptance``, ``e4_profile_between_words``;
+       ``make test-pol-rate``
+   * - E5
+     - Marked red packets skipped the pacer and overtook earlier green packets
+       of their flow.
+     - moderate
+     - Every delivered packet, marked red included, goes through the pacer.
+     - ``e5_red_through_pacer``
+   * - E6
+     - Packets that the parser does not key passed green whatever their class.
+     - moderate
+     - Such packets are metered on their class's shared pair.
+     - ``e6_not_keyed``, ``e6_not_keyed_chained``
+   * - E7
+     - Only class-map writes were checked for two pacers, so a profile write
+       could turn a policer into a second pacer.
+     - moderate
+     - The pacer role belongs to meter B in the class-map entry, and profiles
+       carry no mode.
+     - ``regs_encodings``; ``make test-pol-regs``
+   * - E8
+     - A 1 kb/s policer and a 1,000-byte frame push TAT 8 s ahead, which a
+       39-bit TAT reads as past.
+     - moderate
+     - A profile whose largest L x T plus tolerance reaches 2^32 ns is refused
+       with PSLVERR, and TATs are 46 bits with a 2^39 ns difference range.
+     - ``regs_profile_limits``, ``policer_1m_9000``; ``make test-pol-regs``
+   * - E9
+     - A forward step of 5 s in ``time_ns_i`` makes idle TATs read as 3.6 s in
+       the future.
+     - moderate
+     - A backward step, or a forward step above 2^29 ns in one cycle, is
+       counted and starts an invalidating sweep with the inputs held.
+     - ``e9_time_steps``
+
+A reading of the engine's specification, written from the plan, found seven
+more cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - 16,384 flows that all hold debt, hashed into 4,096 sets of four ways.
+       About a fifth find their set full and are metered together on their
+       class's shared pair.
+     - serious
+     - Not fixed. The table size is the plan's. The specification states the
+       limit, and it is a known issue.
+     - ``e1_rotation_16k`` (shared-pair count against the model)
+   * - S2
+     - ``m_pvd`` held for 10 us. A receiver that counts the pace delay from
+       the verdict's arrival releases a later packet of the flow first.
+     - moderate
+     - The specification states that the delay counts from the packet's
+       first-beat time.
+     - none, a rule for the receiver
+   * - S3
+     - A flow whose large packets fall in a pacing class and small ones in a
+       class without a pacer. A small packet leaves ahead of the paced
+       backlog.
+     - moderate
+     - Software must give every class that one flow can reach the same pacer
+       profile or none. The specification says so.
+     - none, a rule for software
+   * - S4
+     - A flow moves from its class's shared pair to a way that went idle, and
+       its next packet starts new, ahead of the backlog it left.
+     - moderate
+     - Not fixed. The specification states the limit.
+     - none
+   * - S5
+     - ``m_pkt`` held for 600 s in the middle of a frame. ``t_ref`` stays at
+       its first beat, nothing is scrubbed, and TAT differences wrap.
+     - moderate
+     - The specification limits any wait between first-beat acceptance and
+       metering to 2^38 ns, and the advance of ``time_ns_i``.
+     - none, a limit of the specification
+   * - S6
+     - A first beat accepted in the very cycle of a backward time step is
+       metered before the sweep, against contexts that a scrub may or may not
+       have cleared.
+     - minor
+     - The specification leaves that packet's outcome open.
+     - ``e9_time_steps``
+   * - S7
+     - ``t_ref`` sampled a cycle after the scrub visit issues lets a later
+       packet's time invalidate a context that an earlier packet still meets.
+     - minor
+     - ``t_ref`` is taken in the cycle the visit issues.
+     - ``e2_stall_with_scrub``; ``make model``
