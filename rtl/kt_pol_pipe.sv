@@ -4,7 +4,13 @@
 module kt_pol_pipe
   import kt_pkg::*;
   import kt_pol_pkg::*;
-(
+#(
+  parameter  int unsigned Sets   = KP_SETS,
+  parameter  int unsigned Ways   = KP_WAYS,
+  localparam int unsigned SetW   = $clog2(Sets),
+  localparam int unsigned WayW   = $clog2(Ways),
+  localparam int unsigned VisitW = $clog2(Sets * Ways)
+) (
   input logic        clk_i,
   input logic        rst_ni,
   input logic [63:0] time_ns_i,
@@ -29,13 +35,13 @@ module kt_pol_pipe
   output logic hold_rate_o,
 
   // Flow table
-  output logic                     tbl_rd_o,
-  output logic      [KP_SET_W-1:0] tbl_rd_set_o,
-  input  kp_entry_t [ KP_WAYS-1:0] tbl_entries_i,
-  output logic                     tbl_wr_o,
-  output logic      [KP_SET_W-1:0] tbl_wr_set_o,
-  output logic      [ KP_WAYS-1:0] tbl_wr_ways_o,
-  output kp_entry_t [ KP_WAYS-1:0] tbl_entries_o,
+  output logic                 tbl_rd_o,
+  output logic      [SetW-1:0] tbl_rd_set_o,
+  input  kp_entry_t [Ways-1:0] tbl_entries_i,
+  output logic                 tbl_wr_o,
+  output logic      [SetW-1:0] tbl_wr_set_o,
+  output logic      [Ways-1:0] tbl_wr_ways_o,
+  output kp_entry_t [Ways-1:0] tbl_entries_o,
 
   // Output queue
   input  logic    out_credit_i,
@@ -49,13 +55,13 @@ module kt_pol_pipe
   output kp_evt_t evt_o
 );
 
-  localparam int unsigned Ctxs = KP_WAYS + 1;  // four ways and the shared pair
-  localparam int unsigned PairSel = KP_WAYS;
+  localparam int unsigned Ctxs = Ways + 1;  // four ways and the shared pair
+  localparam int unsigned PairSel = Ways;
   localparam int unsigned PairW = $clog2(KP_CLASSES);
   localparam int unsigned DiffW = KP_TOL_W + KP_FRAC_W;  // a delay before the shift
   localparam int unsigned RunW = $clog2(KP_FORCE_SCRUB + 1);
   localparam int unsigned OutW = $clog2(KP_OUT_DEPTH + 1);
-  localparam int unsigned SweepW = KP_SET_W;
+  localparam int unsigned SweepW = SetW;
   localparam logic [64:0] StepMax = 65'(1) << KP_STEP_LOG2;
 
   typedef logic [KP_TAT_W-1:0] tat_t;
@@ -83,8 +89,8 @@ module kt_pol_pipe
     logic                b_police;  // meter B as a peak policer
     logic                b_pace;    // meter B as a pacer
     logic                red_drop;
-    logic [KP_SET_W-1:0] set;
-    logic [KP_WAY_W-1:0] way;       // visited way of a scrub, chosen way of a packet
+    logic [SetW-1:0]     set;
+    logic [WayW-1:0]     way;       // visited way of a scrub, chosen way of a packet
     logic [KP_TAG_W-1:0] tag;
     logic [PairW-1:0]    pair;
     tat_t                now;       // t_ref for a scrub visit
@@ -121,7 +127,7 @@ module kt_pol_pipe
     end
   end
 
-  assign sweep_last = sweep_q == SweepW'(KP_SETS - 1);
+  assign sweep_last = sweep_q == SweepW'(Sets - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,22 +214,22 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // ISSUE (c0)
   // ---------------------------------------------------------------------------
-  op_t                         op0_q;  // c1 to c3
+  op_t                      op0_q;  // c1 to c3
   // The profile fields are spent by c4 and are left for synthesis to remove
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                         op1_q;  // c4 to c6
+  op_t                      op1_q;  // c4 to c6
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        slot_open;
-  logic                        scrub_forced;
-  logic                        pkt_issue;
-  logic                        scrub_issue;
-  logic                        op_metered;
-  logic        [     RunW-1:0] run_q;
-  logic        [KP_PAIR_W-1:0] scrub_q;
+  logic                     slot_open;
+  logic                     scrub_forced;
+  logic                     pkt_issue;
+  logic                     scrub_issue;
+  logic                     op_metered;
+  logic        [  RunW-1:0] run_q;
+  logic        [VisitW-1:0] scrub_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  kt_verdict_t                 op_vrd;  // only the class selects the pair
+  kt_verdict_t              op_vrd;  // only the class selects the pair
   /* verilator lint_on UNUSEDSIGNAL */
-  op_t                         issue_op;
+  op_t                      issue_op;
 
   assign slot_open     = phase_q == 2'd0 && state_q != ST_SWEEP;
   assign scrub_forced  = run_q == RunW'(KP_FORCE_SCRUB) && running;
@@ -245,7 +251,7 @@ module kt_pol_pipe
       issue_op.b_police = op_i.b.en && !op_i.cls.b_pacer;
       issue_op.b_pace   = op_i.b.en && op_i.cls.b_pacer;
       issue_op.red_drop = op_i.cls.red_drop;
-      issue_op.set      = op_i.rec.set;
+      issue_op.set      = op_i.rec.set[SetW-1:0];
       issue_op.tag      = op_i.rec.tag;
       issue_op.pair     = op_vrd.cls;
       issue_op.now      = op_i.rec.now;
@@ -259,9 +265,9 @@ module kt_pol_pipe
     end else if (scrub_issue) begin
       issue_op.kind  = KIND_SCRUB;
       issue_op.keyed = 1'b1;
-      issue_op.set   = scrub_q[KP_PAIR_W-1:KP_WAY_W];
-      issue_op.way   = scrub_q[KP_WAY_W-1:0];
-      issue_op.pair  = scrub_q[PairW-1:0];
+      issue_op.set   = scrub_q[VisitW-1:WayW];
+      issue_op.way   = scrub_q[WayW-1:0];
+      issue_op.pair  = PairW'(scrub_q);
       issue_op.now   = tref;
     end
   end
@@ -281,7 +287,7 @@ module kt_pol_pipe
   end
 
   assign tbl_rd_o     = (pkt_issue && op_metered && op_i.rec.keyed) || scrub_issue;
-  assign tbl_rd_set_o = pkt_issue ? op_i.rec.set : scrub_q[KP_PAIR_W-1:KP_WAY_W];
+  assign tbl_rd_set_o = pkt_issue ? op_i.rec.set[SetW-1:0] : scrub_q[VisitW-1:WayW];
 
   // ---------------------------------------------------------------------------
   // SET VIEW (c1)
@@ -291,11 +297,11 @@ module kt_pol_pipe
   // at its c3, so its record holds the answer now. Its TATs follow at c2.
   logic                  uses_table;
   logic                  view_load;
-  logic [   KP_WAYS-1:0] view_valid_q;
-  logic [   KP_WAYS-1:0] view_match_q;
-  logic [   KP_WAYS-1:0] view_byp_q;
-  tat_t [   KP_WAYS-1:0] view_ta_q;
-  tat_t [   KP_WAYS-1:0] view_tb_q;
+  logic [      Ways-1:0] view_valid_q;
+  logic [      Ways-1:0] view_match_q;
+  logic [      Ways-1:0] view_byp_q;
+  tat_t [      Ways-1:0] view_ta_q;
+  tat_t [      Ways-1:0] view_tb_q;
   logic                  pair_valid_q;
   logic                  pair_byp_q;
   tat_t                  pair_ta_q;
@@ -314,8 +320,8 @@ module kt_pol_pipe
 
   always_ff @(posedge clk_i) begin
     if (view_load) begin
-      for (int w = 0; w < KP_WAYS; w++) begin
-        if (op1_q.wr_way && op1_q.set == op0_q.set && op1_q.way == KP_WAY_W'(w)) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (op1_q.wr_way && op1_q.set == op0_q.set && op1_q.way == WayW'(w)) begin
           view_valid_q[w] <= older_pkt;
           view_match_q[w] <= op1_q.tag == op0_q.tag;
           view_byp_q[w]   <= older_pkt;
@@ -394,9 +400,9 @@ module kt_pol_pipe
   logic [Ctxs-1:0] above_b;
   logic [Ctxs-1:0] conf_a;  // d <= tolerance
   logic [Ctxs-1:0] conf_b;
-  logic [KP_WAYS-1:0] hit_vec;
-  logic [KP_WAYS-1:0] idle_vec;
-  logic [KP_WAY_W-1:0] hit_way, free_way, idle_way, pkt_way;
+  logic [Ways-1:0] hit_vec;
+  logic [Ways-1:0] idle_vec;
+  logic [WayW-1:0] hit_way, free_way, idle_way, pkt_way;
   logic any_hit, any_free, any_idle;
   logic [KP_TAT_W:0] lim_a, lim_b;
 
@@ -411,7 +417,7 @@ module kt_pol_pipe
   end
 
   assign hit_vec  = view_valid_q & view_match_q;
-  assign idle_vec = view_valid_q & ~above_a[KP_WAYS-1:0] & ~above_b[KP_WAYS-1:0];
+  assign idle_vec = view_valid_q & ~above_a[Ways-1:0] & ~above_b[Ways-1:0];
 
   always_comb begin
     hit_way  = '0;
@@ -420,17 +426,17 @@ module kt_pol_pipe
     any_hit  = 1'b0;
     any_free = 1'b0;
     any_idle = 1'b0;
-    for (int w = KP_WAYS - 1; w >= 0; w--) begin
+    for (int w = Ways - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
-        hit_way = KP_WAY_W'(w);
+        hit_way = WayW'(w);
         any_hit = 1'b1;
       end
       if (!view_valid_q[w]) begin
-        free_way = KP_WAY_W'(w);
+        free_way = WayW'(w);
         any_free = 1'b1;
       end
       if (idle_vec[w]) begin
-        idle_way = KP_WAY_W'(w);
+        idle_way = WayW'(w);
         any_idle = 1'b1;
       end
     end
@@ -447,16 +453,16 @@ module kt_pol_pipe
     logic [KP_DELAY_W-1:0] delay;  // d(TAT, now) in whole ns
   } meter_in_t;
 
-  logic                look_en;
-  logic                look_pkt;
-  logic                use_pair;
-  logic                fresh;
-  logic                scrub_way;
-  logic                scrub_pair;
-  logic [KP_WAY_W-1:0] look_way;
-  logic [    Ctxs-1:0] sel;
-  logic [ KP_WAYS-1:0] way_above_a;
-  logic [ KP_WAYS-1:0] way_above_b;
+  logic            look_en;
+  logic            look_pkt;
+  logic            use_pair;
+  logic            fresh;
+  logic            scrub_way;
+  logic            scrub_pair;
+  logic [WayW-1:0] look_way;
+  logic [Ctxs-1:0] sel;
+  logic [Ways-1:0] way_above_a;
+  logic [Ways-1:0] way_above_b;
   meter_in_t mtr_a_d, mtr_b_d, mtr_b_q;
   /* verilator lint_off UNUSEDSIGNAL */
   meter_in_t mtr_a_q;  // meter A never paces, so its difference is not used
@@ -465,8 +471,8 @@ module kt_pol_pipe
 
   assign look_en = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
   assign look_pkt = op0_q.kind == KIND_PKT && op0_q.metered;
-  assign way_above_a = above_a[KP_WAYS-1:0];
-  assign way_above_b = above_b[KP_WAYS-1:0];
+  assign way_above_a = above_a[Ways-1:0];
+  assign way_above_b = above_b[Ways-1:0];
 
   always_comb begin
     use_pair   = 1'b0;
@@ -494,7 +500,7 @@ module kt_pol_pipe
     if (use_pair) begin
       sel[PairSel] = 1'b1;
     end else begin
-      sel[KP_WAYS-1:0] = KP_WAYS'(1) << look_way;
+      sel[Ways-1:0] = Ways'(1) << look_way;
     end
   end
 
@@ -687,8 +693,8 @@ module kt_pol_pipe
   always_comb begin
     tbl_wr_o      = wb_we_q || state_q == ST_SWEEP;
     tbl_wr_set_o  = op1_q.set;
-    tbl_wr_ways_o = KP_WAYS'(1) << op1_q.way;
-    tbl_entries_o = {KP_WAYS{wb_entry}};
+    tbl_wr_ways_o = Ways'(1) << op1_q.way;
+    tbl_entries_o = {Ways{wb_entry}};
     if (state_q == ST_SWEEP) begin
       tbl_wr_set_o  = sweep_q;
       tbl_wr_ways_o = '1;
