@@ -167,6 +167,202 @@ def products_of(reference):
 
 
 # ---------------------------------------------------------------------------
+# POLICER ENGINE
+# ---------------------------------------------------------------------------
+ENGINE_TOP = "kt_pol_top"
+ENGINE_MACROS_EXPECTED = 24
+ENGINE_PRODUCTS_EXPECTED = 1
+
+# Every line of these reports must take one of these forms, so a report that
+# changes shape stops the summary instead of dropping figures.
+REPORT_LINES = {
+    "results.txt": [
+        r"# .*",
+        r"(cells|registers) \d+",
+        r"(area|worst slack|total negative slack) -?[\d.]+",
+        r"slacks are by ideal clocks .*",
+        r"cpu [\d.]+ s",
+        r"peak memory \d+ MB",
+    ],
+    "cells.txt": [
+        r"=== .+ ===",
+        r"\s*\d+\s+-\s+(ports|port bits|submodules)",
+        r"\s*\d+\s+-\s+\S+",
+        r"\s*\d+\s+[\d.]+\s+\S+",
+        r"\s*Chip area for (top )?module '\S+': [\d.]+",
+        r"\s*of which used for sequential elements: [\d.]+ \([\d.]+%\)",
+    ],
+    "failing.txt": [
+        r"Endpoint \S+, slack -[\d.]+, from \S+",
+    ],
+    "unit_slack.txt": [
+        r"Unit \S+",
+        r"Endpoint \S+, slack -?[\d.]+, from \S+",
+    ],
+    "group_paths.txt": [
+        r"Endpoint \S+, slack -[\d.]+",
+        r"Startpoint \S+, (rising|falling) edge of \S+",
+        r"\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net",
+        r"\s+[-\d.]+\s+[-\d.]+\s+(input|output) delay( and latency)?",
+        r"\s+[-\d.]+\s+[-\d.]+ [v^]\s+\d+\s+[-\d.]+\s+[-\d.]+\s+\S+( -> \S+)? \(\S+\) \S+",
+        r"\s+[-\d.]+\s+arrival at \S+ \(\S+\)",
+        r"\s+[-\d.]+\s+required",
+        r"\s+-[\d.]+\s+slack \(violated\)",
+    ],
+}
+
+
+def read_strict(path):
+    """A report whose every line has a known form."""
+    text = read(path)
+    forms = [re.compile(form) for form in REPORT_LINES[path.name]]
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.strip() and not any(form.fullmatch(line) for form in forms):
+            raise Missing(f"unparsed line {number} of {path}: {line.strip()!r}")
+    return text
+
+
+def engine_figures(out):
+    """Figures of the engine's flat build and its units build."""
+    log = read(out / "synth.log")
+    note = need(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", log,
+                f"FLOW-040 note in {out / 'synth.log'}")
+    results = read_strict(out / "results.txt")
+    figures = {
+        "estimate": int(note.group(6)) * (1 if note.group(5) == "met with" else -1),
+        "wns": float(need(r"^worst slack (\S+)$", results, "worst slack of the engine",
+                          re.M).group(1)),
+        "cells": int(need(r"^cells (\d+)$", results, "cell count of the engine", re.M).group(1)),
+        "registers": int(need(r"^registers (\d+)$", results, "register count of the engine",
+                              re.M).group(1)),
+        "area": float(need(r"^area (\S+)$", results, "area of the engine", re.M).group(1)),
+    }
+
+    # Cells
+    flat = cell_usage(read_strict(out / "cells.txt"))
+    if ENGINE_TOP not in flat:
+        raise Missing(f"no cell usage of {ENGINE_TOP}")
+    types = flat[ENGINE_TOP]["types"]
+    figures["macros"], figures["macro_area"] = types.get(MACRO, (0, 0.0))
+    figures["flops"] = flops_of(types)
+    figures["latches"] = latches_of(types)
+    if flat[ENGINE_TOP]["cells"] != figures["cells"]:
+        raise Missing("cell counts of the engine's results.txt and cells.txt disagree")
+    if figures["flops"] + figures["latches"] != figures["registers"]:
+        raise Missing("flops and latches of the engine do not add up to its registers")
+
+    # Products
+    figures["products"] = products_of(read(out / "reference.json"))
+    figures["planned"] = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
+
+    # Timing
+    figures["failing"] = [
+        (m.group(1), float(m.group(2)), m.group(3))
+        for m in re.finditer(r"^Endpoint (\S+), slack (\S+), from (\S+)$",
+                             read_strict(out / "failing.txt"), re.M)
+    ]
+    group_paths = read_strict(out / "group_paths.txt")
+    figures["paths"] = paths_of(group_paths)
+    if len(figures["paths"]) != len(re.findall(r"^Endpoint ", group_paths, re.M)):
+        raise Missing("a path of the engine's group_paths.txt has no start point")
+    if any(path["cells"] < 1 for path in figures["paths"]):
+        raise Missing("a path of the engine's group_paths.txt has no cell")
+    unit_slack = {}
+    for unit, body in re.findall(r"^Unit (\S+)\n(.*?)(?=^Unit |\Z)",
+                                 read_strict(out / "unit_slack.txt"), re.M | re.S):
+        ends = re.findall(r"^Endpoint (\S+), slack (\S+), from (\S+)$", body, re.M)
+        if not ends:
+            raise Missing(f"no endpoint of {unit} in the engine's unit_slack.txt")
+        unit_slack[unit] = [(float(slack), start, end) for end, slack, start in ends]
+    if not unit_slack or abs(min(v[0][0] for v in unit_slack.values()) - figures["wns"]) > 0.01:
+        raise Missing("worst slack per unit of the engine does not match its worst slack")
+    wns = figures["wns"]
+    if (wns < 0) != bool(figures["failing"]) or (wns < 0) != bool(figures["paths"]):
+        raise Missing("failing endpoints and worst slack of the engine disagree")
+    figures["unit_slack"] = unit_slack
+
+    # Units
+    units = cell_usage(read_strict(out / "units" / "cells.txt"))
+    if ENGINE_TOP not in units:
+        raise Missing(f"no cell usage of {ENGINE_TOP} in the units build")
+    instances = top_instances(read(out / "units" / f"{ENGINE_TOP}.v"), units, ENGINE_TOP)
+    if not instances:
+        raise Missing("no unit instance in the engine's units netlist")
+    memo = {}
+    figures["unit_rows"] = [(name, module, rollup(units, module, memo))
+                            for name, module in sorted(instances.items())]
+    figures["whole"] = rollup(units, ENGINE_TOP, memo)
+    figures["unit_area"] = float(need(r"^area (\S+)$", read_strict(out / "units" / "results.txt"),
+                                      "area of the engine's units build", re.M).group(1))
+    return figures
+
+
+def engine_lines(engine, top):
+    """The engine's figures beside those of kt_top, then its units and paths."""
+    lines = [f"POLICER ENGINE ({ENGINE_TOP}) BESIDE {top['name']}",
+             f"  {'':<40} {top['name']:>12} {ENGINE_TOP:>12}"]
+    rows = [
+        ("cells", "cells", "{}"),
+        ("flops", "flops", "{}"),
+        ("area um2", "area", "{:.1f}"),
+        (f"macros ({MACRO})", "macros", "{}"),
+        ("products of two variables", "multipliers", "{}"),
+        ("worst setup slack before repair, ps", "wns", "{:+.1f}"),
+        ("worst setup slack, layout estimate, ps", "estimate", "{:+d}"),
+        ("endpoints below 0 ps before repair", "failing_count", "{}"),
+    ]
+    engine = dict(engine, multipliers=len(engine["products"]),
+                  failing_count=len(engine["failing"]))
+    for label, key, form in rows:
+        lines.append(f"  {label:<40} {form.format(top[key]):>12} {form.format(engine[key]):>12}")
+    lines.append("  products of two variables in the engine: " + (", ".join(
+        f"{p['a']} x {p['b']} -> {p['y']} bits in {p['scope']}" for p in engine["products"])
+        or "none"))
+    lines.append(f"  of them built as products: {len(engine['planned'])}")
+    lines.append("")
+
+    lines.append("ENGINE AREA PER UNIT (build that keeps each module)")
+    lines.append(f"  {'instance':<16} {'module':<16} {'cells':>8} {'area um2':>10} "
+                 f"{'std cells':>10} {'flops':>7} {'macros':>6}")
+    glue = dict(engine["whole"])
+    for name, module, total in engine["unit_rows"] + [("(top level)", ENGINE_TOP, None)]:
+        if total is None:
+            total = glue
+        else:
+            for key in glue:
+                glue[key] -= total[key]
+        lines.append(f"  {name:<16} {module:<16} {total['cells']:>8} {total['area']:>10.1f} "
+                     f"{total['area'] - total['macro_area']:>10.1f} {total['flops']:>7} "
+                     f"{total['macros']:>6}")
+    lines.append("")
+
+    lines.append("ENGINE WORST ENDPOINTS PER UNIT BEFORE REPAIR")
+    for unit, ends in sorted(engine["unit_slack"].items(), key=lambda i: i[1][0][0]):
+        for index, (slack, start, end) in enumerate(ends):
+            lines.append(f"  {unit if index == 0 else '':<16} {slack:+8.1f}  "
+                         f"{short(start)} -> {short(end)}")
+    lines.append("")
+
+    lines.append("ENGINE PATHS BELOW 0 PS BEFORE REPAIR, PER UNIT "
+                 "(worst path of each start and end group)")
+    by_unit = defaultdict(list)
+    for end, slack, _ in engine["failing"]:
+        by_unit[unit_of(end)].append(slack)
+    for unit in sorted(by_unit, key=lambda u: min(by_unit[u])):
+        lines.append(f"  {unit}: {len(by_unit[unit])} endpoints, worst {min(by_unit[unit]):+.1f} ps")
+        for path in sorted((p for p in engine["paths"] if unit_of(p["end"]) == unit),
+                           key=lambda p: p["slack"]):
+            lines.append(f"    {path['slack']:+8.1f}  {short(path['start'])} -> {short(path['end'])}")
+            lines.append(f"              {path['cells']} cells, {path['adders']} adder cells, "
+                         f"{path['wide']:.0f} ps on nets of over {WIDE_FANOUT} readers")
+    if not by_unit:
+        lines.append("  none")
+    lines.append("")
+    return lines
+
+
+# ---------------------------------------------------------------------------
 # MAIN
 # ---------------------------------------------------------------------------
 def main():
@@ -175,6 +371,7 @@ def main():
     parser.add_argument("folder", type=Path)
     parser.add_argument("--write", type=Path, help="also write the summary here")
     parser.add_argument("--top", default="kt_top")
+    parser.add_argument("--engine", type=Path, help=f"folder of the {ENGINE_TOP} builds")
     args = parser.parse_args()
     out = args.folder
     lines = []
@@ -258,6 +455,7 @@ def main():
         unit_results = read(out / "units" / "results.txt")
         unit_area = float(need(r"^area (\S+)$", unit_results, "area of the units build",
                                re.M).group(1))
+        engine = engine_figures(args.engine) if args.engine else None
     except (Missing, json.JSONDecodeError, KeyError) as error:
         print(f"synth summary: report missing or unreadable: {error}", file=sys.stderr)
         return 1
@@ -324,6 +522,11 @@ def main():
     if not failing:
         say("  none")
     say()
+    if engine:
+        lines += engine_lines(engine, {
+            "name": args.top, "cells": cells, "flops": flops, "area": area, "macros": macros,
+            "multipliers": len(products), "wns": wns, "estimate": estimate_slack,
+            "failing_count": len(failing)})
     say("CHECKS")
     check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
     alu = [name for name, module in instances.items() if module == ALU_MODULE]
@@ -340,6 +543,17 @@ def main():
     check(abs(whole["area"] - unit_area) < 0.01 * unit_area,
           f"units add up to {whole['area']:.1f} of {unit_area:.1f} um2")
     check(estimate_slack >= 0, f"estimate of the layout {estimate_slack:+d} ps")
+    if engine:
+        check(engine["macros"] == ENGINE_MACROS_EXPECTED,
+              f"engine: {engine['macros']} macros, {ENGINE_MACROS_EXPECTED} expected")
+        check(len(engine["products"]) == ENGINE_PRODUCTS_EXPECTED,
+              f"engine: {len(engine['products'])} products of two variables, "
+              f"exactly {ENGINE_PRODUCTS_EXPECTED} expected")
+        check(engine["latches"] == 0, f"engine: {engine['latches']} latches")
+        check(abs(engine["whole"]["area"] - engine["unit_area"]) < 0.01 * engine["unit_area"],
+              f"engine: units add up to {engine['whole']['area']:.1f} of "
+              f"{engine['unit_area']:.1f} um2")
+        check(engine["estimate"] >= 0, f"engine: estimate of the layout {engine['estimate']:+d} ps")
     say()
     say(f"synth summary: {len(failed)} of {len(checks)} checks failed" if failed
         else f"synth summary: all {len(checks)} checks passed")
