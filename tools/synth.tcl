@@ -1,12 +1,19 @@
 # ARGUMENTS
 # mode: flat (netlist, timing, reference) or units (one module per unit, for area)
 # top: kt_top, or one unit for a layout unit by unit
-lassign $argv mode root out platform threads top
+# design: the file list in rtl/ that holds top, kt_top or kt_pol_top
+lassign $argv mode root out platform threads top design
 if {$mode ni {flat units}} {
   error "mode must be flat or units, not '$mode'"
 }
 if {$top eq ""} {
   set top kt_top
+}
+if {$design eq ""} {
+  set design kt_top
+}
+if {$design ni {kt_top kt_pol_top}} {
+  error "design must be kt_top or kt_pol_top, not '$design'"
 }
 set lib_dir $platform/lib/NLDM
 set lef_dir $platform/lef
@@ -44,7 +51,7 @@ set_layout_estimate -figures {pin_trees 4 hand_over 0}
 # SOURCES
 set sources {}
 set includes {}
-set list [open $root/rtl/kt_top.f]
+set list [open $root/rtl/$design.f]
 foreach line [split [read $list] \n] {
   set line [string trim [string map [list {${KT_ROOT}} $root] $line]]
   if {$line eq "" || [string match //* $line] || [string match #* $line]} {
@@ -72,6 +79,8 @@ if {$mode eq "units"} {
   set_keep_hierarchy -all -across
 }
 
+# The engine hangs on kt_top's clock and its ports have the same budget, so
+# both designs read one SDC.
 read_sdc $root/syn/kt_top.sdc
 
 if {$mode eq "units"} {
