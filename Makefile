@@ -50,6 +50,7 @@ format-check:
 # Compile check only, for mutants
 lint-compile:
 	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(TOP_F) --top-module kt_top
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(POL_TOP_F) --top-module kt_pol_top
 
 # ---------------------------------------------------------------------------
 # ELAB: the design as synthesis reads it

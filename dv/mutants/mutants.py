@@ -15,6 +15,11 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
 
 # Unit test that each RTL file's faults are run against
 TESTS = [
+    (r"kt_pol_join", "test-pol-join"),
+    (r"kt_pol_pipe|kt_pol_meter|kt_pol_table", "test-pol-pipe"),
+    (r"kt_pol_regs", "test-pol-regs"),
+    (r"kt_pol_rate", "test-pol-rate"),
+    (r"kt_pol_", "test-pol"),
     (r"kt_rx_|kt_meta_fifo", "test-parser"),
     (r"kt_flow_|kt_update_pipe", "test-pipe"),
     (r"kt_feature_alu|kt_recip", "test-alu"),
