@@ -9,6 +9,8 @@ from pathlib import Path
 MACRO = "fakeram7_2048x39"
 MACROS_EXPECTED = 20
 ALU_MODULE = "kt_feature_alu"
+MUL_MODULE = "kt_mul"
+MUL_PORT = "product_o"
 PRODUCTS_EXPECTED = 2
 PRODUCT_WIDTH = 16
 WIDE_FANOUT = 16
@@ -166,6 +168,30 @@ def products_of(reference):
     return products
 
 
+def multipliers_of(reference, findings):
+    """Instances of the shared multiplier in the flat reference.
+
+    The reference keeps the product port of each instance under its path,
+    and no other module has a port of that name. An instance without the
+    module, or the module without an instance, is a report we cannot read.
+    """
+    used = re.search(rf"^module {MUL_MODULE}$", findings, re.M) is not None
+    found = []
+    for module in json.loads(reference)["modules"].values():
+        for net, info in module.get("netnames", {}).items():
+            match = re.fullmatch(rf"(.+)\.{MUL_PORT}", net)
+            if match:
+                path = match.group(1)
+                found.append({"scope": path.rsplit(".", 1)[0] if "." in path else "(top)",
+                              "instance": path, "y": len(info["bits"])})
+    if used and not found:
+        raise Missing(f"{MUL_MODULE} is in the design, but no {MUL_PORT} net of it is in the "
+                      f"reference")
+    if found and not used:
+        raise Missing(f"{MUL_PORT} nets in the reference, but no module {MUL_MODULE} in the findings")
+    return sorted(found, key=lambda m: m["instance"])
+
+
 # ---------------------------------------------------------------------------
 # MAIN
 # ---------------------------------------------------------------------------
@@ -240,8 +266,10 @@ def main():
             if kind != "kept":
                 dropped[unit_of(source)][why] += 1
 
-        # Products
-        products = products_of(read(out / "reference.json"))
+        # Products: operators, and instances of the shared multiplier, whose
+        # rows the reference keeps as sums
+        reference = read(out / "reference.json")
+        products = products_of(reference)
         planned = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
 
         # Units
@@ -251,6 +279,10 @@ def main():
         instances = top_instances(read(out / "units" / f"{args.top}.v"), units, args.top)
         if not instances:
             raise Missing("no unit instance in the units netlist")
+        multipliers = multipliers_of(reference, read(out / "reference.found"))
+        if not products and not multipliers:
+            raise Missing(f"no multiplier found, neither a product of two variables nor "
+                          f"an instance of {MUL_MODULE}")
         memo = {}
         unit_rows = [(name, module, rollup(units, module, memo))
                      for name, module in sorted(instances.items())]
@@ -277,10 +309,14 @@ def main():
     say(f"  flops:       {flops} (registers {registers}, latches {latches})")
     say(f"  macros:      {macros} x {MACRO}")
     say()
-    say(f"PRODUCTS OF TWO VARIABLES ({len(products)} in the RTL)")
+    say(f"MULTIPLIERS: {len(products) + len(multipliers)}")
     for product in products:
-        say(f"  {product['a']} x {product['b']} -> {product['y']} bits in {product['scope']}")
-    say(f"  {len(planned)} built as products: "
+        say(f"  {product['a']} x {product['b']} -> {product['y']} bits in {product['scope']}, "
+            f"operator")
+    for multiplier in multipliers:
+        say(f"  {multiplier['y']} bits in {multiplier['scope']}, {MUL_MODULE} "
+            f"{multiplier['instance']}")
+    say(f"  {len(planned)} operators built as products: "
         + ", ".join(f"{a} x {b}" for a, b in planned))
     say()
     say("REGISTER BITS OF THE RTL WITHOUT A FLOP, PER UNIT")
@@ -330,12 +366,16 @@ def main():
     in_alu = [p for p in products
               if p["a"] == PRODUCT_WIDTH and p["b"] == PRODUCT_WIDTH
               and unit_of(p["scope"]) in alu]
-    check(len(products) == PRODUCTS_EXPECTED and len(in_alu) == PRODUCTS_EXPECTED,
-          f"{len(products)} products of two variables, {len(in_alu)} of them "
-          f"{PRODUCT_WIDTH} x {PRODUCT_WIDTH} in {ALU_MODULE}; exactly {PRODUCTS_EXPECTED} expected")
+    in_alu += [m for m in multipliers
+               if m["y"] == 2 * PRODUCT_WIDTH and unit_of(m["scope"]) in alu]
+    count = len(products) + len(multipliers)
+    check(count == PRODUCTS_EXPECTED and len(in_alu) == PRODUCTS_EXPECTED,
+          f"{count} multipliers, {len(in_alu)} of them with {2 * PRODUCT_WIDTH}-bit products "
+          f"in {ALU_MODULE}; exactly {PRODUCTS_EXPECTED} expected")
     built = sum(1 for a, b in planned if int(a) == PRODUCT_WIDTH and int(b) == PRODUCT_WIDTH)
-    check(built == PRODUCTS_EXPECTED and len(planned) == PRODUCTS_EXPECTED,
-          f"{built} of {len(planned)} products built are {PRODUCT_WIDTH} x {PRODUCT_WIDTH}")
+    check(built == len(products) and len(planned) == len(products),
+          f"{built} of {len(planned)} operators built as products are {PRODUCT_WIDTH} x "
+          f"{PRODUCT_WIDTH}, {len(products)} written as *")
     check(latches == 0, f"{latches} latches")
     check(abs(whole["area"] - unit_area) < 0.01 * unit_area,
           f"units add up to {whole['area']:.1f} of {unit_area:.1f} um2")
