@@ -380,7 +380,14 @@ module kt_feature_alu
       end
     end
 
-    assign product = mul_a_q * mul_b_q;
+    kt_mul #(
+        .AWidth(ManW),
+        .BWidth(ManW)
+    ) u_mul (
+      .a_i      (mul_a_q),
+      .b_i      (mul_b_q),
+      .product_o(product)
+    );
 
     always_ff @(posedge clk_i) begin
       mul_a_q   <= mul_a;

@@ -14,6 +14,7 @@ ${KT_ROOT}/rtl/kt_flow_table.sv
 ${KT_ROOT}/rtl/kt_flow_scanner.sv
 ${KT_ROOT}/rtl/kt_update_pipe.sv
 ${KT_ROOT}/rtl/kt_recip.sv
+${KT_ROOT}/rtl/kt_mul.sv
 ${KT_ROOT}/rtl/kt_feature_alu.sv
 ${KT_ROOT}/rtl/kt_tree_stage.sv
 ${KT_ROOT}/rtl/kt_tree.sv

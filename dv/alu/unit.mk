@@ -1,5 +1,6 @@
 ALU_DIR := $(ROOT)/dv/alu
-ALU_RTL := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_recip.sv $(ROOT)/rtl/kt_feature_alu.sv
+ALU_RTL := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_recip.sv $(ROOT)/rtl/kt_mul.sv \
+  $(ROOT)/rtl/kt_feature_alu.sv
 ALU_MODEL := $(ALU_DIR)/alu_model.cc $(ALU_DIR)/alu_model.h
 ALU_TB := $(ALU_DIR)/tb_alu.sv $(ALU_DIR)/alu_model.cc $(ALU_DIR)/alu_dpi.cc
 ALU_CXX ?= g++
