@@ -29,7 +29,7 @@ module kt_feature_alu
   //
   // Multiplier operands are chosen and registered in the cycle before each
   // product. Every product is registered as it leaves the multiplier, and
-  // VarAdd shifts the product of DiffMul onto the variance grid.
+  // that of DiffMul is also registered shifted onto the variance grid.
   localparam int unsigned Last = KT_ALU_LAT;
   localparam int unsigned MeanSrc = 1;  // x - mean against the source, both signs
   localparam int unsigned RecipOut = 2;  // reciprocal captured
@@ -42,8 +42,8 @@ module kt_feature_alu
   localparam int unsigned Delta2 = 6;  // delta2 = x - mean', normalized one stage later
   localparam int unsigned VarMul = 8;  // delta * delta2
   localparam int unsigned VarUse = 9;  // p - var on a common grid
-  localparam int unsigned DiffMul = 10;  // (p - var) * r
-  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, shifted, added, normalized
+  localparam int unsigned DiffMul = 10;  // (p - var) * r, shifted
+  localparam int unsigned VarAdd = 11;  // var' = var + (p - var) * r, added and normalized
   localparam int unsigned Features = 2;  // 0: length, 1: IAT
 
   if (MeanMul % KT_SLOT == VarMul % KT_SLOT || MeanMul % KT_SLOT == DiffMul % KT_SLOT
@@ -327,7 +327,8 @@ module kt_feature_alu
 
     // Registers read one stage later
     logic [ManW-1:0] mul_a_q, mul_b_q;
-    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-shift, VarUse to VarAdd
+    logic [RShiftW-1:0] diff_shift_q;  // qg = Q * 2^-shift, VarUse to DiffMul
+    logic [  GridW-1:0] diff_grid_q;  // qg, inverted for p < var, DiffMul to VarAdd
     logic [  ProdW-1:0] product_q;
     logic [GapW-1:0] gap_q, gap_neg_q;  // x * 2^17 - source, both signs
     logic [OffW-1:0] fine_shift_q;  // increment in units of 2^-29 = product * 2^(12 - shift)
@@ -640,8 +641,11 @@ module kt_feature_alu
     assign var_grid = (var_shift_q < 0) ? GridW'(var_prior_q.man >> -var_shift_q)
         : GridW'({var_prior_q.man, 7'b0} >> (OffW'(7) - var_shift_q));
 
+    // The product of this op leaves the multiplier in this stage, and its
+    // shift onto the result grid is registered to keep it out of VarAdd.
     always_ff @(posedge clk_i) begin
       var_grid_q <= var_grid + GridW'(var_dither_q[slot_of(DiffMul, 0)][f]);
+      diff_grid_q <= diff_neg_q ? ~GridW'(product >> diff_shift_q) : GridW'(product >> diff_shift_q);
       for (int s = 0; s < 4; s++) begin
         logic [BiasW-1:0] exp_s;
         exp_s = exp0_q - BiasW'(s);
@@ -656,8 +660,7 @@ module kt_feature_alu
 
     // STAGE VarAdd: (p - var) * r onto the result grid, var' = var + (p - var) * r,
     // rounded and normalized
-    logic [GridW-1:0] diff_grid;
-    logic [ SumW-1:0] var_sum;
+    logic [SumW-1:0] var_sum;
     logic [VManW-1:0] grid_man, norm_man;
     logic [1:0] lead_shift, norm_shift;
     logic [BiasW-1:0] exp_out;
@@ -665,9 +668,7 @@ module kt_feature_alu
     logic signed [OffW-1:0] u_next;
     logic [Guard-1:0] var_sum_unused;  // below the result grid
 
-    assign diff_grid = GridW'(product_q >> diff_shift_q);
-    assign var_sum = diff_neg_q ? {2'b0, var_grid_q} - {2'b0, diff_grid}
-        : {2'b0, var_grid_q} + {2'b0, diff_grid};
+    assign var_sum = {2'b0, var_grid_q} + {{2{diff_neg_q}}, diff_grid_q} + SumW'(diff_neg_q);
     assign grid_man = var_sum[GridW-1:Guard];
     assign var_sum_unused = var_sum[Guard-1:0];
 
