@@ -70,6 +70,8 @@ module kt_feature_alu
   localparam int unsigned GapW = MeanW + 1;  // x * 2^17 - mean, signed
   localparam int unsigned StepW = MeanW + 2;  // twice a mean or gap, and a rounding bit
   localparam int unsigned LeadW = 6;
+  localparam int unsigned LowW = 18;  // lower part of the carry-select sums of delta
+  localparam int unsigned SplitW = 14;  // lower part of the carry-select variance sum
   localparam int unsigned ManW = 16;  // multiplier operands
   localparam int unsigned ProdW = 2 * ManW;
   localparam int unsigned RShiftW = 5;  // r = R * 2^-(15 + shift)
@@ -102,19 +104,26 @@ module kt_feature_alu
     logic [MagW-1:0]  magnitude;
   } delta_raw_t;
 
-  // D = x * 2^17 - mean as sign, lead and magnitude, from D and -D
+  function automatic logic [LeadW-1:0] lead_of(input logic [MagW-1:0] magnitude);
+    logic [LeadW-1:0] lead;
+    lead = '0;
+    for (int i = 0; i < MagW; i++) begin
+      if (magnitude[i]) begin
+        lead = LeadW'(i);
+      end
+    end
+    return lead;
+  endfunction
+
+  // D = x * 2^17 - mean as sign, lead and magnitude, from D and -D. Both
+  // leads are found before the sign is known.
   function automatic delta_raw_t scan_of(input logic [GapW-1:0] gap,
                                          input logic [MagW-1:0] gap_neg);
     delta_raw_t raw;
     raw.neg = gap[GapW-1];
     raw.zero = (gap == '0);
     raw.magnitude = raw.neg ? gap_neg : gap[MagW-1:0];
-    raw.lead = '0;
-    for (int i = 0; i < MagW; i++) begin
-      if (raw.magnitude[i]) begin
-        raw.lead = LeadW'(i);
-      end
-    end
+    raw.lead = raw.neg ? lead_of(gap_neg) : lead_of(gap[MagW-1:0]);
     return raw;
   endfunction
 
@@ -124,17 +133,38 @@ module kt_feature_alu
     return ManW'({magnitude, (ManW - 1)'(0)} >> lead);
   endfunction
 
-  function automatic delta_t normal_of(input delta_raw_t raw);
+  // The same, normalized. D and -D are each normalized in full, and the sign
+  // only picks one of them at the end.
+  function automatic delta_t delta_of(input logic [GapW-1:0] gap, input logic [MagW-1:0] gap_neg);
     delta_t delta;
-    delta.neg  = raw.neg;
-    delta.zero = raw.zero;
-    delta.lead = raw.lead;
-    delta.man  = man_of(raw.magnitude, raw.lead);
+    logic [LeadW-1:0] lead_up, lead_down;
+    lead_up = lead_of(gap[MagW-1:0]);
+    lead_down = lead_of(gap_neg);
+    delta.neg = gap[GapW-1];
+    delta.zero = (gap == '0);
+    delta.lead = delta.neg ? lead_down : lead_up;
+    delta.man = delta.neg ? man_of(gap_neg, lead_down) : man_of(gap[MagW-1:0], lead_up);
     return delta;
   endfunction
 
   function automatic logic [ExpW-1:0] exp_floor(input logic [ExpW-1:0] exp);
     return (exp == '0) ? ExpW'(1) : exp;
+  endfunction
+
+  // a + b + carry through a Kogge-Stone carry network. The late sums are
+  // written as logic, because synthesis builds + as the smallest adder its
+  // estimate allows, and that ripple chain misses the clock before repair.
+  function automatic logic [StepW-1:0] lookahead_sum(input logic [StepW-1:0] a,
+                                                     input logic [StepW-1:0] b, input logic carry);
+    logic [StepW-1:0] generate_word, propagate_word;
+    generate_word = a & b;
+    propagate_word = a ^ b;
+    generate_word[0] = generate_word[0] | (propagate_word[0] & carry);
+    for (int span = 1; span < StepW; span *= 2) begin
+      generate_word  = generate_word | (propagate_word & (generate_word << span));
+      propagate_word = propagate_word & (propagate_word << span);
+    end
+    return a ^ b ^ {generate_word[StepW-2:0], carry};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -413,22 +443,61 @@ module kt_feature_alu
     end
 
     always_ff @(posedge clk_i) begin
-      gap_q     <= {1'b0, scaled_src} - {1'b0, mean_src};
-      gap_neg_q <= {1'b0, mean_src} - {1'b0, scaled_src};
+      gap_q <= GapW'(lookahead_sum(StepW'({1'b0, scaled_src}), StepW'(~{1'b0, mean_src}), 1'b1));
+      gap_neg_q <= GapW'(lookahead_sum(
+          StepW'({1'b0, mean_src}), StepW'(~{1'b0, scaled_src}), 1'b1
+      ));
       if (at_phase[MeanSrc%KT_SLOT]) begin
         mean_pre_q <= mean_src;
       end
     end
 
-    // STAGE MeanUse: delta = x - mean, with the predecessor's step for fwd = 1
-    logic [StepW-1:0] use_up, use_down;  // twice delta and minus delta, plus a half
-    logic use_unused;
+    // STAGE MeanUse: delta = x - mean, with the predecessor's step for fwd = 1.
+    // Twice delta and minus delta, plus a half, are carry-select sums: the
+    // upper part is formed for both carries out of the lower part, and each
+    // of the four candidates is normalized before the carries pick one. The
+    // whole add would leave too little of the cycle for the normalization.
+    logic [LowW:0] up_low, down_low;  // with the carry out
+    logic [StepW-1:0] up_sum[2], down_sum[2];  // by that carry
+    logic [1:0] up_neg, up_zero;
+    logic [LeadW-1:0] up_lead[2], down_lead[2];
+    logic [ManW-1:0] up_man[2], down_man[2];
+    logic up_carry, down_carry;
+    logic [3:0] use_unused;
 
-    assign use_up = {gap_q, 1'b1} + ~handoff_q;
-    assign use_down = {gap_neg_q, 1'b1} + handoff_q;
-    assign use_unused = ^{use_up[0], use_down[StepW-1], use_down[0]};
+    assign up_low = (LowW + 1)'(lookahead_sum(
+        StepW'({gap_q[LowW-2:0], 1'b1}), StepW'({~handoff_q[LowW-1:0]}), 1'b0
+    ));
+    assign down_low = (LowW + 1)'(lookahead_sum(
+        StepW'({gap_neg_q[LowW-2:0], 1'b1}), StepW'(handoff_q[LowW-1:0]), 1'b0
+    ));
+    assign up_carry = up_low[LowW];
+    assign down_carry = down_low[LowW];
 
-    assign delta_use = normal_of(scan_of(use_up[StepW-1:1], use_down[MagW:1]));
+    for (genvar c = 0; c < 2; c++) begin : g_carry
+      assign up_sum[c][LowW-1:0] = up_low[LowW-1:0];
+      assign down_sum[c][LowW-1:0] = down_low[LowW-1:0];
+      assign up_sum[c][StepW-1:LowW] = (StepW - LowW)'(lookahead_sum(
+          StepW'(gap_q[GapW-1:LowW-1]), StepW'(~handoff_q[StepW-1:LowW]), 1'(c)
+      ));
+      assign down_sum[c][StepW-1:LowW] = (StepW - LowW)'(lookahead_sum(
+          StepW'(gap_neg_q[GapW-1:LowW-1]), StepW'(handoff_q[StepW-1:LowW]), 1'(c)
+      ));
+      assign up_neg[c] = up_sum[c][StepW-1];
+      assign up_zero[c] = (up_sum[c][StepW-1:1] == '0);
+      assign up_lead[c] = lead_of(up_sum[c][MagW:1]);
+      assign down_lead[c] = lead_of(down_sum[c][MagW:1]);
+      assign up_man[c] = man_of(up_sum[c][MagW:1], up_lead[c]);
+      assign down_man[c] = man_of(down_sum[c][MagW:1], down_lead[c]);
+      assign use_unused[2*c+:2] = {up_sum[c][0], down_sum[c][StepW-1]};
+    end
+
+    always_comb begin
+      delta_use.neg  = up_neg[up_carry];
+      delta_use.zero = up_zero[up_carry];
+      delta_use.lead = delta_use.neg ? down_lead[down_carry] : up_lead[up_carry];
+      delta_use.man  = delta_use.neg ? down_man[down_carry] : up_man[up_carry];
+    end
 
     always_ff @(posedge clk_i) begin
       if (at_phase[MeanUse%KT_SLOT]) begin
@@ -522,7 +591,7 @@ module kt_feature_alu
     logic [StepW-1:0] mean_sum;
     logic mean_sum_unused;  // carry out and the bit below the last place
 
-    assign mean_sum = {1'b0, base_q, 1'b1} + step_q;
+    assign mean_sum = lookahead_sum({1'b0, base_q, 1'b1}, step_q, 1'b0);
     assign mean_sum_unused = ^{mean_sum[StepW-1], mean_sum[0]};
 
     always_ff @(posedge clk_i) begin
@@ -602,8 +671,8 @@ module kt_feature_alu
     assign p_al = p_zero_q ? '0 : (product_q[ProdW-1-:ManW] >> (align_var ? u : '0));
     // Shifted by -u as one place and then ~u, to keep a negation off the path
     assign v_al = align_var ? var_in.man[VManW-1-:ManW] : (var_in.man[VManW-1-:ManW] >> 1) >> ~u;
-    assign diff_pos = {1'b0, p_al} - {1'b0, v_al};
-    assign diff_neg = v_al - p_al;
+    assign diff_pos = (ManW + 1)'(lookahead_sum(StepW'({1'b0, p_al}), StepW'(~{1'b0, v_al}), 1'b1));
+    assign diff_neg = ManW'(lookahead_sum(StepW'(v_al), StepW'(~p_al), 1'b1));
     assign diff_abs = diff_pos[ManW] ? diff_neg : diff_pos[ManW-1:0];
 
     // T = A + 1 unless r * p sets a higher grid
@@ -644,7 +713,9 @@ module kt_feature_alu
     // The product of this op leaves the multiplier in this stage, and its
     // shift onto the result grid is registered to keep it out of VarAdd.
     always_ff @(posedge clk_i) begin
-      var_grid_q <= var_grid + GridW'(var_dither_q[slot_of(DiffMul, 0)][f]);
+      var_grid_q <= GridW'(lookahead_sum(
+          StepW'(var_grid), StepW'(var_dither_q[slot_of(DiffMul, 0)][f]), 1'b0
+      ));
       diff_grid_q <= diff_neg_q ? ~GridW'(product >> diff_shift_q) : GridW'(product >> diff_shift_q);
       for (int s = 0; s < 4; s++) begin
         logic [BiasW-1:0] exp_s;
@@ -659,34 +730,64 @@ module kt_feature_alu
     end
 
     // STAGE VarAdd: (p - var) * r onto the result grid, var' = var + (p - var) * r,
-    // rounded and normalized
-    logic [SumW-1:0] var_sum;
+    // rounded and normalized. The sum is a carry-select sum, and both
+    // candidates for its upper part are normalized before the carry out of
+    // the lower part picks one.
+    logic [SumW-1:0] var_addend, var_sum;
+    logic [SplitW:0] var_low;  // with the carry out
+    logic [SumW-1:0] var_sum_by[2];
+    logic [VManW-1:0] grid_man_by[2], norm_man_by[2];
+    logic [1:0] lead_shift_by[2], norm_shift_by[2];
+    logic [BiasW-1:0] exp_out_by[2];
+    logic signed [OffW-1:0] u_norm_by[2];
     logic [VManW-1:0] grid_man, norm_man;
-    logic [1:0] lead_shift, norm_shift;
+    logic [1:0] norm_shift;
     logic [BiasW-1:0] exp_out;
+    logic var_carry;
     kt_var_t var_next;
     logic signed [OffW-1:0] u_next;
     logic [Guard-1:0] var_sum_unused;  // below the result grid
 
-    assign var_sum = {2'b0, var_grid_q} + {{2{diff_neg_q}}, diff_grid_q} + SumW'(diff_neg_q);
-    assign grid_man = var_sum[GridW-1:Guard];
+    assign var_addend = {{2{diff_neg_q}}, diff_grid_q};
+    assign var_low = (SplitW + 1)'(lookahead_sum(
+        StepW'(var_grid_q[SplitW-1:0]), StepW'(var_addend[SplitW-1:0]), diff_neg_q
+    ));
+    assign var_carry = var_low[SplitW];
+
+    for (genvar c = 0; c < 2; c++) begin : g_var_carry
+      assign var_sum_by[c] = {
+        (SumW - SplitW)'(lookahead_sum(
+            StepW'({2'b0, var_grid_q[GridW-1:SplitW]}), StepW'(var_addend[SumW-1:SplitW]), 1'(c)
+        )),
+        var_low[SplitW-1:0]
+      };
+      assign grid_man_by[c] = var_sum_by[c][GridW-1:Guard];
+
+      // Shift by up to three places, fewer near the bottom of the range
+      always_comb begin
+        if (grid_man_by[c][VManW-1]) lead_shift_by[c] = 2'd0;
+        else if (grid_man_by[c][VManW-2]) lead_shift_by[c] = 2'd1;
+        else if (grid_man_by[c][VManW-3]) lead_shift_by[c] = 2'd2;
+        else lead_shift_by[c] = 2'd3;
+        norm_shift_by[c] = floor_q[lead_shift_by[c]] ? floor_shift_q : lead_shift_by[c];
+        norm_man_by[c]   = grid_man_by[c] << norm_shift_by[c];
+        exp_out_by[c]    = exp_cand_q[norm_shift_by[c]];
+        u_norm_by[c]     = norm_man_by[c][VManW-1] ? u_cand_q[norm_shift_by[c]] : u_zero_q;
+      end
+    end
+
+    assign var_sum = var_sum_by[var_carry];
+    assign grid_man = grid_man_by[var_carry];
+    assign norm_man = norm_man_by[var_carry];
+    assign norm_shift = norm_shift_by[var_carry];
+    assign exp_out = exp_out_by[var_carry];
     assign var_sum_unused = var_sum[Guard-1:0];
 
-    // Shift by up to three places, fewer near the bottom of the range
     always_comb begin
-      if (grid_man[VManW-1]) lead_shift = 2'd0;
-      else if (grid_man[VManW-2]) lead_shift = 2'd1;
-      else if (grid_man[VManW-3]) lead_shift = 2'd2;
-      else lead_shift = 2'd3;
-      norm_shift = floor_q[lead_shift] ? floor_shift_q : lead_shift;
-      norm_man   = grid_man << norm_shift;
-      exp_out    = exp_cand_q[norm_shift];
-
       var_next = '{exp: ExpW'(exp_out), man: norm_man};
-      u_next   = u_cand_q[norm_shift];
+      u_next   = u_norm_by[var_carry];
       if (!norm_man[VManW-1]) begin
         var_next.exp = '0;
-        u_next = u_zero_q;
       end
 
       if (ctrl_q[VarAdd].kind == ALU_PASS) begin
@@ -709,6 +810,16 @@ module kt_feature_alu
     end
 
     `KT_ASSERT(step_shift_in_range, ctrl_q[MeanStep].valid |-> !fine_shift_q[OffW-1])
+
+`ifndef SYNTHESIS
+    // The carry-select delta against the plain sums
+    logic [StepW-2:0] plain_up;
+    logic [ MagW-1:0] plain_down;
+    assign plain_up   = (StepW - 1)'(({gap_q, 1'b1} + ~handoff_q) >> 1);
+    assign plain_down = MagW'(({gap_neg_q, 1'b1} + handoff_q) >> 1);
+    `KT_ASSERT(delta_use_exact,
+               ctrl_q[MeanUse].valid |-> delta_use == delta_of(plain_up, plain_down))
+`endif
 
     // delta2 is zero or has the sign of delta, so p is never negative
     `KT_ASSERT(delta2_sign,
