@@ -154,10 +154,10 @@ Cycle  Work
 8      Product delta x delta2 (slot phase 2)
 9      Variance read, grid alignment, operands of the third product
        registered
-10     Product (p - var) x r (slot phase 1). Old variance moved onto the
-       result grid with the dither.
-11     Product shifted onto the result grid, then add and normalize (a
-       shift of at most three places)
+10     Product (p - var) x r (slot phase 1), shifted onto the result grid
+       and complemented when p < var. Old variance moved onto the result
+       grid with the dither.
+11     Add and normalize (a shift of at most three places)
 12     Result. The variance recurrence is cycles 9 to 12.
 =====  ======================================================================
 
@@ -170,9 +170,20 @@ delta add. The step already holds the rounding of the mean update, so the
 delta is exactly x - mean'. This keeps the shift of the product and the
 mean add in different stages.
 
-Each product is registered as it leaves its multiplier, so a multiply
-stage holds the multiply alone. The shift of the third product onto the
-result grid shares cycle 11 with the add and the normalization.
+The first two products are registered as they leave the multiplier, and
+the third is registered after its shift onto the result grid, which leaves
+cycle 11 with the add and the normalization alone. Both multipliers are
+instances of ``kt_mul``, which reduces the partial-product rows in a
+carry-save tree and adds the last two rows through a Kogge-Stone carry
+network.
+
+Synthesis builds ``+`` as the smallest adder that its own estimate allows,
+and before repair those ripple chains missed the clock on the late paths of
+the ALU. The sums of cycles 1, 2, 5, 9, 10 and 11 are therefore written as
+carry-lookahead logic. The delta add of cycle 2 and the variance add of
+cycle 11 are carry-select sums: the upper part is formed for both carries
+out of the lower part, each candidate is normalized, and the carry picks one
+at the end.
 
 The reciprocal writes its Newton step r0 x (2 - m x r0) as
 z x 2^28 - n x z^2. Each table entry holds z^2 as six signed powers of two,
