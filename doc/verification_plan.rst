@@ -447,12 +447,12 @@ most of it in the Verilator builds.
    * - ``kt_entropy.sv``
      - 155 of 160 (96.9 %)
      - 34 of 39 (87.2 %)
-   * - the other 19 files
+   * - the other 20 files
      - 100 %
      - 100 %
    * - Total
-     - 2,461 of 2,466 (99.8 %)
-     - 1,577 of 1,582 (99.7 %)
+     - 2,551 of 2,556 (99.8 %)
+     - 1,600 of 1,605 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
