@@ -417,6 +417,7 @@ module kt_feature_alu
     ) u_mul (
       .a_i      (mul_a_q),
       .b_i      (mul_b_q),
+      .addend_i ('0),
       .product_o(product)
     );
 

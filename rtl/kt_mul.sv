@@ -1,4 +1,4 @@
-// Unsigned multiplier, combinational.
+// Unsigned multiplier with an addend row, combinational.
 `include "kt_assert.svh"
 
 module kt_mul #(
@@ -8,6 +8,7 @@ module kt_mul #(
 ) (
   input  logic [  AWidth-1:0] a_i,
   input  logic [  BWidth-1:0] b_i,
+  input  logic [ProductW-1:0] addend_i,  // added as one more row, mod 2^ProductW
   output logic [ProductW-1:0] product_o
 );
 
@@ -21,7 +22,7 @@ module kt_mul #(
   // clock. One block, so that the check below never sees a partly updated
   // product.
   always_comb begin
-    logic [ProductW-1:0] level[AWidth];
+    logic [ProductW-1:0] level[AWidth+1];
     logic [ProductW-1:0] x, y, z;
     logic [ProductW-1:0] generate_word, propagate_word;
     int unsigned count, next;
@@ -30,13 +31,14 @@ module kt_mul #(
     for (int i = 0; i < AWidth; i++) begin
       level[i] = ProductW'(b_i & {BWidth{a_i[i]}}) << i;
     end
+    level[AWidth] = addend_i;
 
     // CARRY-SAVE TREE
-    count = AWidth;
-    for (int step = 0; step < AWidth; step++) begin
+    count = AWidth + 1;
+    for (int step = 0; step <= AWidth; step++) begin
       if (count > 2) begin
         next = 0;
-        for (int j = 0; j + 2 < AWidth; j += 3) begin
+        for (int j = 0; j + 2 <= AWidth; j += 3) begin
           if (j + 2 < count) begin
             x = level[j];
             y = level[j+1];
@@ -46,7 +48,7 @@ module kt_mul #(
             next += 2;
           end
         end
-        for (int j = 0; j < AWidth; j++) begin
+        for (int j = 0; j <= AWidth; j++) begin
           if (j >= count - count % 3 && j < count) begin
             level[next] = level[j];
             next += 1;
@@ -66,9 +68,9 @@ module kt_mul #(
     product_o = level[0] ^ level[1] ^ (generate_word << 1);
 
 `ifndef SYNTHESIS
-    if (!$isunknown({a_i, b_i})) begin
+    if (!$isunknown({a_i, b_i, addend_i})) begin
       product_matches :
-      assert (product_o == ProductW'(a_i) * ProductW'(b_i))
+      assert (product_o == ProductW'(ProductW'(a_i) * ProductW'(b_i) + addend_i))
       else $error("assertion %m failed");
     end
 `endif
