@@ -22,7 +22,7 @@ TESTS = [
     (r"kt_pol_", "test-pol"),
     (r"kt_rx_|kt_meta_fifo", "test-parser"),
     (r"kt_flow_|kt_update_pipe", "test-pipe"),
-    (r"kt_feature_alu|kt_recip", "test-alu"),
+    (r"kt_feature_alu|kt_recip|kt_mul", "test-alu"),
     (r"kt_entropy", "test-entropy"),
     (r"kt_tree", "test-tree"),
     (r"kt_regs", "test-regs"),
