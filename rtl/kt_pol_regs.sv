@@ -119,16 +119,16 @@ module kt_pol_regs
   kp_class_map_t                     class_q;
   kp_profile_set_t                   prof_q;
 
-  logic            [   KP_MAN_W-1:0] shadow_man_q [  KP_PROFILES];
-  logic            [   KP_EXP_W-1:0] shadow_exp_q [  KP_PROFILES];
-  logic            [   KP_TOL_W-1:0] room_q       [  KP_PROFILES];
+  logic            [   KP_MAN_W-1:0] shadow_man_q  [  KP_PROFILES];
+  logic            [   KP_EXP_W-1:0] shadow_exp_q  [  KP_PROFILES];
+  logic            [   KP_TOL_W-1:0] room_q        [  KP_PROFILES];
   logic            [KP_PROFILES-1:0] over_q;
 
   logic                              span_valid_q;
   logic            [  KP_PROF_W-1:0] span_idx_q;
-  logic            [      SpanW-1:0] span_d;
-  logic            [      SpanW-1:0] span_q;
+  logic            [   KP_MAN_W-1:0] span_man_q;
   logic            [   KP_EXP_W-1:0] span_exp_q;
+  logic            [      SpanW-1:0] span;
   logic            [       TopW-1:0] scaled;
   logic            [      HeadW-1:0] head;
   logic            [      HeadW-1:0] room_full;
@@ -138,15 +138,18 @@ module kt_pol_regs
   logic            [   KP_TOL_W-1:0] wr_tol;
   logic                              range_err;
   logic                              commit;
+  logic                              commit_q;
+  logic            [  KP_PROF_W-1:0] commit_idx_q;
+  kp_profile_t                       commit_prof_q;
 
-  logic            [   KP_TOL_W-1:0] max_pairs_q  [KP_PROFILES/2];
-  logic            [   KP_TOL_W-1:0] max_quads_q  [KP_PROFILES/4];
-  logic            [   KP_TOL_W-1:0] max_halves_q [KP_PROFILES/8];
+  logic            [   KP_TOL_W-1:0] max_pairs_q   [KP_PROFILES/2];
+  logic            [   KP_TOL_W-1:0] max_quads_q   [KP_PROFILES/4];
+  logic            [   KP_TOL_W-1:0] max_halves_q  [KP_PROFILES/8];
   logic            [   KP_TOL_W-1:0] max_tol_q;
 
   kp_evt_t                           evt_q;
-  logic            [       CntW-1:0] cnt_add      [  NumCounters];
-  logic            [       CntW-1:0] cnt_q        [  NumCounters];
+  logic            [       CntW-1:0] cnt_add       [  NumCounters];
+  logic            [       CntW-1:0] cnt_q         [  NumCounters];
   logic            [       CntW-1:0] cnt_rdata;
 
   logic            [      DataW-1:0] rdata;
@@ -232,7 +235,45 @@ module kt_pol_regs
   // ---------------------------------------------------------------------------
   // PROFILES
   // ---------------------------------------------------------------------------
+  // PROF_T WRITE
+  // The written byte time is registered as it comes, and the shadow and its
+  // room are written in the next cycle. The access cycle keeps the address
+  // decode alone, since the port delay leaves it no time for an adder. A
+  // PROF_TOL access can start no earlier than the cycle after that, because
+  // APB puts a setup phase between any two access phases.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_valid_q <= 1'b0;
+      span_idx_q   <= '0;
+      span_man_q   <= '0;
+      span_exp_q   <= '0;
+    end else begin
+      span_valid_q <= wr_en && sel_prof_t;
+      span_idx_q   <= prof_idx;
+      span_man_q   <= pwdata_i[ProfManLsb+:KP_MAN_W];
+      span_exp_q   <= pwdata_i[ProfExpLsb+:KP_EXP_W];
+    end
+  end
+
   // SHADOW AND COMMIT
+  // A commit is registered with its profile and written a cycle later, and
+  // profiles_o shows it from the edge that ends the access, as if written
+  // there. The write enable of 16 profiles would otherwise hang on the range
+  // check at the end of the access cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q      <= 1'b0;
+      commit_idx_q  <= '0;
+      commit_prof_q <= '0;
+    end else begin
+      commit_q          <= commit;
+      commit_idx_q      <= prof_idx;
+      commit_prof_q.man <= shadow_man_q[prof_idx];
+      commit_prof_q.exp <= shadow_exp_q[prof_idx];
+      commit_prof_q.tol <= wr_tol;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prof_q <= '0;
@@ -241,47 +282,30 @@ module kt_pol_regs
         shadow_exp_q[p] <= '0;
       end
     end else begin
-      if (wr_en && sel_prof_t) begin
-        shadow_man_q[prof_idx] <= pwdata_i[ProfManLsb+:KP_MAN_W];
-        shadow_exp_q[prof_idx] <= pwdata_i[ProfExpLsb+:KP_EXP_W];
+      if (span_valid_q) begin
+        shadow_man_q[span_idx_q] <= span_man_q;
+        shadow_exp_q[span_idx_q] <= span_exp_q;
       end
-      if (commit) begin
-        prof_q[prof_idx].man <= shadow_man_q[prof_idx];
-        prof_q[prof_idx].exp <= shadow_exp_q[prof_idx];
-        prof_q[prof_idx].tol <= wr_tol;
+      if (commit_q) begin
+        prof_q[commit_idx_q] <= commit_prof_q;
       end
     end
   end
 
-  assign profiles_o = prof_q;
+  always_comb begin
+    profiles_o = prof_q;
+    if (commit_q) begin
+      profiles_o[commit_idx_q] = commit_prof_q;
+    end
+  end
 
   // ROOM OF THE SHADOW
-  // 16383 * MAN is formed in the PROF_T access cycle and scaled in the next
-  // one. A PROF_TOL access can start no earlier than the cycle after that,
-  // because APB puts a setup phase between any two access phases.
-  assign span_d = (SpanW'(pwdata_i[ProfManLsb+:KP_MAN_W]) << KP_LEN_W)
-      - SpanW'(pwdata_i[ProfManLsb+:KP_MAN_W]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      span_valid_q <= 1'b0;
-      span_idx_q   <= '0;
-      span_q       <= '0;
-      span_exp_q   <= '0;
-    end else begin
-      span_valid_q <= wr_en && sel_prof_t;
-      if (wr_en && sel_prof_t) begin
-        span_idx_q <= prof_idx;
-        span_q     <= span_d;
-        span_exp_q <= pwdata_i[ProfExpLsb+:KP_EXP_W];
-      end
-    end
-  end
-
   // The pair fits when head + TOL < 2^32, with head the scaled span's bits
   // 55:24, because the bits below 24 cannot carry into bit 56.
+  assign span = (SpanW'(span_man_q) << KP_LEN_W) - SpanW'(span_man_q);
+
   always_comb begin
-    scaled    = TopW'((ScaledW'(span_q) << span_exp_q) >> KP_T_FRAC);
+    scaled    = TopW'((ScaledW'(span) << span_exp_q) >> KP_T_FRAC);
     over_d    = (scaled[TopW-1:HeadW] != '0);
     head      = scaled[HeadW-1:0];
     room_full = ~head;
@@ -302,8 +326,8 @@ module kt_pol_regs
   end
 
   // LARGEST TOLERANCE
-  // A compare tree of four register stages, so MAX_TOL follows a commit four
-  // cycles after its edge.
+  // A compare tree of four register stages behind the written profiles, so
+  // MAX_TOL follows a commit five cycles after its edge.
   function automatic logic [KP_TOL_W-1:0] larger(input logic [KP_TOL_W-1:0] a,
                                                  input logic [KP_TOL_W-1:0] b);
     return (a > b) ? a : b;
@@ -450,6 +474,9 @@ module kt_pol_regs
 
   // A committed profile never leaves the range
   `KT_ASSERT_ALWAYS(commit_in_range, !commit || !range_err)
+
+  // No access can read the profiles or shadows before a delayed write lands
+  `KT_ASSERT_ALWAYS(commit_settled, !(commit_q && access))
 
   `KT_COVER(prof_tol_refused, access && pwrite_i && sel_prof_tol && range_err)
   `KT_COVER(prof_tol_over, access && pwrite_i && sel_prof_tol && over_q[prof_idx])
