@@ -37,11 +37,11 @@ module kt_pol_rate
   // ---------------------------------------------------------------------------
   // TYPES AND WIDTHS
   // ---------------------------------------------------------------------------
-  localparam int unsigned ProdW = KP_LEN_W + KP_MAN_W;  // L * MAN
+  localparam int unsigned ProdW = KP_LEN_W + KP_MAN_W + 1;  // L * MAN plus the rounding row
   localparam int unsigned ShiftW = ProdW + (1 << KP_EXP_W) - 1;  // L * MAN * 2^EXP
   localparam int unsigned RoundLsb = KP_T_FRAC - KP_FRAC_W - 1;  // weight of one half unit
-  localparam int unsigned HalvesW = ShiftW - RoundLsb;  // in half TAT units
-  localparam int unsigned IncFullW = HalvesW;
+  localparam int unsigned IncFullW = ShiftW - RoundLsb - 1;
+  localparam logic [KP_EXP_W-1:0] RoundExp = KP_EXP_W'(RoundLsb);  // largest EXP that rounds
   localparam int unsigned VrdClassLsb = KT_FLOW_W;  // cls of kt_verdict_t
 
   // One op passes through three phases after acceptance, the last one waiting
@@ -72,11 +72,11 @@ module kt_pol_rate
   logic                         mul_en;
   logic        [  KP_MAN_W-1:0] mul_man_q;
   logic        [  KP_LEN_W-1:0] mul_len_q;
+  logic        [    RoundLsb:0] mul_round_q;
   logic        [     ProdW-1:0] mul_product;
   logic        [     ProdW-1:0] prod_q;
 
   logic        [  KP_EXP_W-1:0] shift_exp_q;
-  logic        [   HalvesW-1:0] halves;
   logic        [  IncFullW-1:0] inc_full;
   logic        [  KP_INC_W-1:0] inc;
   logic        [  KP_INC_W-1:0] inc_a_q;
@@ -133,15 +133,26 @@ module kt_pol_rate
   // L x T
   // ---------------------------------------------------------------------------
   // MULTIPLY: meter A in the first phase, B in the second
+  // The rounding half unit, 2^17 after the shift by EXP, enters the product
+  // as one more row of weight 2^(17 - EXP), decoded into its own register.
+  // Added after the shift, it would put a 40-bit carry chain behind the
+  // shifter, which does not fit the cycle. From EXP 18 up the shifted product
+  // has no bits below the half unit, so the row is zero.
+  function automatic logic [RoundLsb:0] round_row(input logic [KP_EXP_W-1:0] exp);
+    return (exp <= RoundExp) ? (RoundLsb + 1)'(1) << (RoundExp - exp) : '0;
+  endfunction
+
   // Operands are registered a cycle ahead, so no phase select lies in front
   // of the multiplier or the shifter.
   always_ff @(posedge clk_i) begin
     if (accept) begin
       mul_len_q   <= rec_i.len;
       mul_man_q   <= prof_a.man;
+      mul_round_q <= round_row(prof_a.exp);
       shift_exp_q <= prof_a.exp;
     end else if (snap_valid_q && (phase_q == PhaseMulA)) begin
-      mul_man_q <= snap_man_b_q;
+      mul_man_q   <= snap_man_b_q;
+      mul_round_q <= round_row(snap_exp_b_q);
     end else if (snap_valid_q && (phase_q == PhaseMulB)) begin
       shift_exp_q <= snap_exp_b_q;
     end
@@ -150,7 +161,7 @@ module kt_pol_rate
   // The product is written as a sum of rows, which synthesis builds as one
   // carry-save tree. Its own multiply operator came out slower here.
   always_comb begin
-    mul_product = '0;
+    mul_product = ProdW'(mul_round_q);
     for (int i = 0; i < KP_LEN_W; i++) begin
       if (mul_len_q[i]) begin
         mul_product = mul_product + (ProdW'(mul_man_q) << i);
@@ -166,11 +177,9 @@ module kt_pol_rate
 
   assign mul_en = snap_valid_q && (phase_q != PhaseLast);
 
-  // SHIFT AND ROUND: A in the second phase, B in the last
-  // inc = (L * MAN * 2^EXP + 2^17) >> 18, taken as the value in half units
-  // rounded up by its lowest bit.
-  assign halves = HalvesW'((ShiftW'(prod_q) << shift_exp_q) >> RoundLsb);
-  assign inc_full = IncFullW'(halves[HalvesW-1:1]) + IncFullW'(halves[0]);
+  // SHIFT: A in the second phase, B in the last
+  // inc = (L * MAN * 2^EXP + 2^17) >> 18, with the 2^17 already in the product
+  assign inc_full = IncFullW'((ShiftW'(prod_q) << shift_exp_q) >> (RoundLsb + 1));
   assign inc = inc_full[KP_INC_W-1:0];
 
   always_ff @(posedge clk_i) begin
