@@ -241,12 +241,12 @@ handled in three phases, with ``STATUS.STEP_BUSY`` high throughout:
    invalidated.
 #. ``s_pkt`` and ``s_vrd`` resume.
 
-The step is detected in the cycle ``time_ns_i`` jumps, and first beats are
-held from the next cycle. A first beat accepted in the cycle of the jump has the
-new time but is metered in phase 1 against the old table, so its outcome can
-differ from serial application by whether the scrubber had visited its
-context. A time step detected while one is handled is counted and has no other
-effect. No step is detected in the first cycle after reset.
+The step is detected in the cycle after ``time_ns_i`` jumps, and first beats
+are held from the cycle after that. A first beat accepted in the cycle of the
+jump or the next has the new time but is metered in phase 1 against the old
+table, so its outcome can differ from serial application by whether the
+scrubber had visited its context. A time step detected while one is handled is counted and has no other
+effect. No step is detected in the first two cycles after reset.
 
 Extended verdict
 ----------------

@@ -167,26 +167,28 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // TIME STEPS
   // ---------------------------------------------------------------------------
-  // Both bounds are formed from the previous cycle's time, so a jump is seen
-  // in its own cycle with two compares and no subtract. The result goes
-  // straight into a flop, which holds first beats from the next cycle.
+  // The input time is registered before the compares, because its port budget
+  // leaves too little of the cycle for two 64-bit compares. A jump is seen one
+  // cycle late and first beats are held from the cycle after that.
+  logic [63:0] time_q;
   logic [63:0] time_prev_q;
   logic [64:0] time_max_q;  // one bit wider, so time near 2^64 raises no false step
-  logic        time_valid_q;
+  logic [ 1:0] time_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      time_valid_q <= 1'b0;
+      time_valid_q <= '0;
       step_q       <= 1'b0;
     end else begin
-      time_valid_q <= 1'b1;
-      step_q       <= time_valid_q && (time_ns_i < time_prev_q || {1'b0, time_ns_i} > time_max_q);
+      time_valid_q <= {time_valid_q[0], 1'b1};
+      step_q       <= time_valid_q[1] && (time_q < time_prev_q || {1'b0, time_q} > time_max_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    time_prev_q <= time_ns_i;
-    time_max_q  <= {1'b0, time_ns_i} + StepMax;
+    time_q      <= time_ns_i;
+    time_prev_q <= time_q;
+    time_max_q  <= {1'b0, time_q} + StepMax;
   end
 
   // ---------------------------------------------------------------------------

@@ -159,13 +159,13 @@ void Engine::last_beat(const std::vector<uint8_t> &bytes, uint8_t tuser, int kee
   records_.push_back(record);
 }
 
-void Engine::time_step(bool first_beat_now) {
-  if (first_beat_now) {
-    if (open_)
-      open_->unsure = true;
-    else if (!records_.empty())
-      records_.back().unsure = true;
+void Engine::time_step(unsigned unsure_frames) {
+  if (unsure_frames && open_) {
+    open_->unsure = true;
+    --unsure_frames;
   }
+  for (auto record = records_.rbegin(); unsure_frames && record != records_.rend(); ++record, --unsure_frames)
+    record->unsure = true;
   ++epoch_;
   ++counters_[kTimeSteps];
 }

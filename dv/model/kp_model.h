@@ -185,7 +185,7 @@ class Engine {
   // in this cycle are metered on the old table, later ones on a cleared one.
   // A first beat in the jump cycle may find its context scrubbed or not, so
   // its colour, drop, delay and shared flag are left open.
-  void time_step(bool first_beat_now);
+  void time_step(unsigned unsure_frames);
   bool last_unsure() const { return last_unsure_; }
   // The observed outcome of an open packet replaces the model's in the counters
   void settle(const Extended &expected, const Extended &observed);

@@ -258,6 +258,7 @@ void Env::assert_reset() {
   last_pkt_valid_ = false;
   last_pvd_valid_ = false;
   time_prev_valid_ = false;
+  step_pending_ = false;
 }
 
 void Env::release_reset() {
@@ -621,9 +622,15 @@ void Env::sample() {
     last_activity_ = cycle_;
   }
 
-  // Time steps, after a first beat of this cycle
+  // Time steps take effect one cycle after the jump, so a first beat of the
+  // jump cycle or the next is still metered before the clear
+  if (step_pending_) {
+    model_.time_step(unsigned(step_first_beat_) + unsigned(first_beat_now));
+    step_pending_ = false;
+  }
   if (time_prev_valid_ && (time_ns_ < time_prev_ || time_ns_ - time_prev_ > kStepLimit)) {
-    model_.time_step(first_beat_now);
+    step_pending_ = true;
+    step_first_beat_ = first_beat_now;
     ++surely_[kp::kTimeSteps];
     ++maybe_[kp::kTimeSteps];
   }

@@ -247,6 +247,8 @@ class Env {
   uint64_t time_ns_ = 1000000;
   uint64_t time_prev_ = 0;
   bool time_prev_valid_ = false;
+  bool step_pending_ = false;  // a jump seen last cycle
+  bool step_first_beat_ = false;
 
   // sources
   Source rx_;

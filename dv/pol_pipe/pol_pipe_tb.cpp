@@ -291,7 +291,7 @@ class Bench {
 
   // A frame arrives with its verdict; class cls
   void send(unsigned cls, bool keyed, uint32_t set, uint32_t tag, unsigned len = 64) {
-    if (!accepting || jumped_) return;
+    if (!accepting || jumped_ || jumped_late_) return;
     Packet p;
     p.cls = cls;
     p.keyed = keyed;
@@ -376,10 +376,11 @@ class Bench {
     sample();
     dut_->clk_i = 1;
     dut_->eval();
-    if (jumped_ && dut_->rst_ni && !dut_->hold_first_o)
-      error("%s", "first beats not held in the cycle after a time step");
+    if (jumped_late_ && dut_->rst_ni && !dut_->hold_first_o)
+      error("%s", "first beats not held two cycles after a time step");
     cycle++;
     time_ns += ns_per_cycle;
+    jumped_late_ = jumped_;
     jumped_ = false;
   }
 
@@ -429,9 +430,9 @@ class Bench {
     return errors == 0;
   }
 
-  // A frame that starts in the cycle of the jump may meet a scrubbed context
-  // that serial application would not, which the specification allows, so
-  // none is sent then.
+  // A frame that starts in the cycle of the jump or the next may meet a
+  // scrubbed context that serial application would not, which the
+  // specification allows, so none is sent then.
   void step_time(int64_t delta_ns) {
     time_ns = (uint64_t)((int64_t)time_ns + delta_ns);
     time_steps_made++;
@@ -447,6 +448,7 @@ class Bench {
   unsigned reserved_ = 0;
   bool hold_rate_q_ = false;
   bool jumped_ = false;
+  bool jumped_late_ = false;
 
   static uint64_t tat_now(uint64_t ns) { return (ns & ((1ull << 40) - 1)) << 6; }
 
