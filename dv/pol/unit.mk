@@ -64,3 +64,17 @@ pol-rate-accuracy: $(POL_BUILD)/kp_rate_accuracy $(POL_SIM_BIN)
 pol-targets: $(POL_SIM_BIN)
 	mkdir -p $(POL_BUILD)/run-targets
 	$(POL_SIM_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-targets targets
+
+# The same harness built with Verilator, for coverage
+POL_VL_BIN := $(POL_BUILD)/vl/tb_pol
+POL_VL_FLAGS ?=
+
+.PHONY: test-pol-vl
+
+$(POL_VL_BIN): $(POL_TB_F) $(POL_RTL) $(POL_SOURCES) $(POL_HEADERS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(POL_VERILATE_FLAGS) $(POL_VL_FLAGS) -Mdir $(@D)
+
+test-pol-vl: $(POL_VL_BIN)
+	mkdir -p $(POL_BUILD)/run-vl
+	$(POL_VL_BIN) $(POL_RUN_FLAGS) --out-dir $(POL_BUILD)/run-vl $(POL_TESTS)
