@@ -137,6 +137,8 @@ def main():
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--uncovered", required=True, help="list of uncovered lines and branches written here")
+    parser.add_argument("--engine", default="kt_pol_",
+                        help="name prefix of the engine's files, reported apart and held to the figure file by file")
     args = parser.parse_args()
 
     problems = []
@@ -169,8 +171,7 @@ def main():
 
     # Waived lines and branches leave the figures
     uncovered = []
-    rows = []
-    totals = [0, 0, 0, 0]
+    rows = {"kt_top": [], "engine": []}
     for path in sorted(set(line_hits) | set(branch_hits)):
         name = os.path.basename(path)
         line_total = line_hit = branch_total = branch_hit = 0
@@ -194,22 +195,32 @@ def main():
             branch_hit += hit
             if not hit:
                 uncovered.append(f"{name}:{line} branch {kind} (column {column})")
-        rows.append((name, line_hit, line_total, branch_hit, branch_total))
-        for i, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
-            totals[i] += value
+        part = "engine" if name.startswith(args.engine) else "kt_top"
+        rows[part].append((name, line_hit, line_total, branch_hit, branch_total))
 
-    print(f"{'RTL file':24} {'lines':>16} {'branches':>16}")
-    for name, line_hit, line_total, branch_hit, branch_total in rows + [("total",) + tuple(totals)]:
-        if name == "total":
-            print("-" * 58)
-        print(f"{name:24} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
-              f" {branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
-    line_percent = percent(totals[0], totals[1])
-    branch_percent = percent(totals[2], totals[3])
-    if line_percent < args.min:
-        problems.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
-    if branch_percent < args.min:
-        problems.append(f"branch coverage {branch_percent:.1f}% is below {args.min:g}%")
+    # kt_top is held to the figure as a whole, the engine file by file
+    figures = []
+    for part, title in (("kt_top", "total"), ("engine", "engine total")):
+        totals = [sum(row[i] for row in rows[part]) for i in range(1, 5)]
+        if figures:
+            print()
+        print(f"{'RTL file':24} {'lines':>16} {'branches':>16}")
+        for name, line_hit, line_total, branch_hit, branch_total in rows[part] + [(title,) + tuple(totals)]:
+            if name == title:
+                print("-" * 58)
+            print(f"{name:24} {line_hit:5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
+                  f" {branch_hit:5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+        checked = [(title,) + tuple(totals)] + (rows[part] if part == "engine" else [])
+        for name, line_hit, line_total, branch_hit, branch_total in checked:
+            if percent(line_hit, line_total) < args.min:
+                problems.append(f"{name}: line coverage {percent(line_hit, line_total):.1f}% is below {args.min:g}%")
+            if percent(branch_hit, branch_total) < args.min:
+                problems.append(f"{name}: branch coverage {percent(branch_hit, branch_total):.1f}%"
+                                f" is below {args.min:g}%")
+        figures.append(f"{part} lines {percent(totals[0], totals[1]):.1f}%,"
+                       f" branches {percent(totals[2], totals[3]):.1f}%")
+    if not rows["engine"]:
+        problems.append(f"no coverage points of the engine's files ({args.engine}*)")
 
     print("\nwaivers:")
     for waiver in [waiver for waiver in waivers if waiver.kind != "cover"]:
@@ -255,7 +266,7 @@ def main():
     for problem in problems:
         print(f"FAIL: {problem}")
     if not problems:
-        print(f"PASS: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, every cover point hit")
+        print(f"PASS: {', '.join(figures)}, every cover point hit")
     return 1 if problems else 0
 
 
