@@ -1,4 +1,4 @@
-# Proofs of the update pipeline, and the same properties in simulation.
+# Proofs of the update pipeline and the policer pipe, and the same properties in simulation.
 FORMAL_DIR := $(ROOT)/formal
 FORMAL_OUT := $(BUILD)/formal
 SBY ?= sby
@@ -9,20 +9,32 @@ FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_ram_sp.sv kt_flow_scanner.sv
   kt_flow_table.sv kt_update_pipe.sv)
 FORMAL_SVA := $(FORMAL_DIR)/kt_pipe_formal_alu.sv $(FORMAL_DIR)/kt_pipe_formal.sv \
   $(FORMAL_DIR)/kt_pipe_sva.sv $(FORMAL_DIR)/tb_pipe_sva.sv
+POL_FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv \
+  kt_pol_table.sv kt_pol_pipe.sv)
+POL_FORMAL_SVA := $(FORMAL_DIR)/kt_pol_pipe_formal.sv $(FORMAL_DIR)/kt_pol_pipe_sva.sv \
+  $(FORMAL_DIR)/tb_pol_pipe_sva.sv
 
-.PHONY: formal test-formal-sva test-formal-sva-vl
+.PHONY: formal formal-pipe formal-pol test-formal-sva test-formal-sva-vl
 UNIT_TESTS += test-formal-sva test-formal-sva-vl
 
 # Every task of the job file: the proof and the reachability checks. sby
 # exits non-zero on a failed, undecided or broken task.
-formal:
+formal: formal-pipe formal-pol
+
+formal-pipe:
 	mkdir -p $(FORMAL_OUT)
 	cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/kt_pipe kt_pipe.sby
+
+formal-pol:
+	mkdir -p $(FORMAL_OUT)
+	cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/kt_pol_pipe kt_pol_pipe.sby
 
 test-formal-sva:
 	mkdir -p $(FORMAL_OUT)/sim
 	cd $(FORMAL_OUT)/sim && for seed in $(FORMAL_SEEDS); do \
 	  $(SIM) -I$(ROOT)/rtl $(FORMAL_RTL) $(FORMAL_SVA) --top tb_pipe_sva --seed $$seed \
+	    || exit 1; \
+	  $(SIM) -I$(ROOT)/rtl $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) --top tb_pol_pipe_sva --seed $$seed \
 	    || exit 1; \
 	done
 
@@ -32,5 +44,14 @@ $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva: $(FORMAL_RTL) $(FORMAL_SVA)
 	  $(FORMAL_RTL) $(FORMAL_SVA) --top-module tb_pipe_sva -Mdir $(dir $@) -j 4 \
 	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
 
-test-formal-sva-vl: $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva
-	for seed in $(FORMAL_SEEDS); do $< +verilator+seed+$$seed || exit 1; done
+$(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva: $(POL_FORMAL_RTL) $(POL_FORMAL_SVA)
+	mkdir -p $(dir $@)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
+	  $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) --top-module tb_pol_pipe_sva -Mdir $(dir $@) -j 4 \
+	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
+
+test-formal-sva-vl: $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva
+	for seed in $(FORMAL_SEEDS); do \
+	  $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva +verilator+seed+$$seed || exit 1; \
+	  $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva +verilator+seed+$$seed || exit 1; \
+	done
