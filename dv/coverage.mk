@@ -5,23 +5,27 @@ COV_DIR := $(ROOT)/dv/coverage
 COV_BUILD := $(BUILD)/coverage
 COV_WORK := $(COV_BUILD)/work
 COV_DATA := $(COV_BUILD)/data
-COV_UNITS ?= parser pipe alu entropy tree regs
+COV_UNITS ?= parser pipe alu entropy tree regs pol pol-join pol-regs pol-rate
 COV_JOBS ?= 6
 COV_MIN ?= 90
-COV_BINDS := $(sort $(wildcard $(COV_DIR)/*.sv))
+COV_POL_BINDS := $(sort $(wildcard $(COV_DIR)/kt_cover_pol_*.sv))
+COV_BINDS := $(filter-out $(COV_POL_BINDS),$(sort $(wildcard $(COV_DIR)/*.sv)))
+COV_POL_WRITER := $(COV_DIR)/kt_cover_write.cc
 COV_WAIVERS := $(ROOT)/dv/coverage_waivers.txt
 COV_RUNS := $(addprefix coverage-run-,top $(COV_UNITS))
 COV_MAKEFILE := $(abspath $(firstword $(MAKEFILE_LIST)))
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The ordinary Verilator targets, rebuilt in their own folder with counters
-# added and the cover modules bound into the top level. The traffic traces
-# and their Python are those of the main build.
+# added and the cover modules bound into kt_top and into the engine. The
+# traffic traces and their Python are those of the main build.
 COV_MAKE = $(MAKE) --no-print-directory -f $(COV_MAKEFILE) BUILD=$(COV_WORK) \
   VERILATOR="$(VERILATOR) --coverage-line --coverage-user" TOP_VL_FLAGS="$(COV_BINDS)" \
+  POL_VL_FLAGS="$(COV_POL_BINDS) $(COV_POL_WRITER)" \
   TOP_PCAPS=$(TOP_PCAPS) TOP_PYTHON=$(TOP_PYTHON)
 
 $(TOP_VL_BIN): $(COV_BINDS)
+$(POL_VL_BIN): $(COV_POL_BINDS) $(COV_POL_WRITER)
 
 .PHONY: coverage $(COV_RUNS)
 
@@ -46,6 +50,9 @@ coverage: top-pcaps
 	for test in $$($(COV_WORK)/top/vl/tb_top --list | cut -d' ' -f1); do \
 	  if [ ! -s $(COV_DATA)/top/coverage_$$test.dat ]; then echo "FAIL: no coverage data from $$test"; status=1; fi; \
 	done; \
+	tests=$$($(COV_WORK)/pol/vl/tb_pol --list | awk '$$2 != "targets" && $$2 != "accuracy"' | wc -l); \
+	files=$$(ls $(COV_DATA)/pol/coverage_pol_*.dat 2> /dev/null | wc -l); \
+	if [ "$$files" -ne "$$tests" ]; then echo "FAIL: coverage data from $$files of $$tests engine tests"; status=1; fi; \
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*/*.dat || exit 1; \
 	python3 $(COV_DIR)/coverage_report.py --data $(COV_BUILD)/merged.dat \
 	  --normalized $(COV_BUILD)/normalized.dat --rtl $(ROOT)/rtl --covers $(COV_DIR) \
