@@ -434,8 +434,8 @@ Coverage results
 ================
 
 One run of ``make coverage`` at ``SEED=1`` gave these figures after waivers.
-From an empty build folder it takes four to five minutes on eight cores,
-most of it in the Verilator builds.
+The builds and tests of ``kt_top`` take four to five minutes from an empty
+build folder on eight cores, most of it in the Verilator builds.
 
 .. list-table::
    :header-rows: 1
@@ -451,8 +451,8 @@ most of it in the Verilator builds.
      - 100 %
      - 100 %
    * - Total
-     - 2,461 of 2,466 (99.8 %)
-     - 1,577 of 1,582 (99.7 %)
+     - 2,498 of 2,503 (99.8 %)
+     - 1,584 of 1,589 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
@@ -462,6 +462,216 @@ does not count. It places no counter in a case item whose only statement is
 a ``return``, so the case items of ``series_term`` in ``kt_entropy`` never
 count, although the entropy unit testbench runs every n and so every item.
 Writing the function with a result variable would let them count.
+
+Policer and pacing engine
+=========================
+
+The engine (``kt_pol_top``) is checked against its own transaction model
+(``dv/model/kp_model.cc``), which applies every packet serially and predicts
+each extended verdict, counter read and PSLVERR. Unit testbenches check the
+join, the rate unit, the register file and the pipeline with the table, each
+against its own reference.
+
+Engine harness
+--------------
+
+The C++ harness (``dv/pol``) drives ``kp_tb_chain``, which holds ``kt_top``
+and the engine. A test either chains the engine behind ``kt_top`` or drives
+``s_pkt`` and ``s_vrd`` itself, with verdict words of its choosing. On every
+cycle it checks ``m_pkt`` beat by beat, every extended verdict in order
+against the model, the hold rules of both output streams, that no input ready
+follows its valid, and every APB read and PSLVERR of the engine. Counter reads
+in traffic must lie within the events of the last five cycles. Each test runs
+in a process of its own on a seed derived from ``SEED`` and the test name.
+
+``make test-pol`` runs the tests in the simulator and ``make test-pol-vl`` in
+Verilator, both with ``POL_TESTS`` to select a test or a group. The groups
+``targets`` and ``accuracy`` run only from ``make pol-targets`` and
+``make pol-rate-accuracy``.
+
+Engine tests by feature
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``policer_1m_9000``
+     - A 1 Mb/s policer with 9,000-byte frames at twice the rate, then
+       1,000-byte frames.
+   * - ``two_rate_boundaries``
+     - The two-rate marker at each colour boundary.
+   * - ``pacer_horizon``, ``limits_tolerance_horizon``
+     - Pace delays up to the horizon and then pace overflow, and the largest
+       horizon and tolerance with 100 Gb/s and 1 Mb/s profiles.
+   * - ``e5_red_through_pacer``
+     - Red packets marked at twice the policed rate still pass the pacer in
+       order.
+   * - ``e3_unmetered_then_pacer``
+     - A class without meters, then a pacing class, on one flow.
+   * - ``rate_100g_line``
+     - A 100 Gb/s policer fed at the rate of 64-byte frames on the wire.
+   * - ``set_four_ways_debt``, ``four_flows_alternating``
+     - Four flows of one set back to back, and a set whose four ways hold
+       debt, so further flows go to the shared pair.
+   * - ``back_to_back_one_flow``, ``idle_across_wrap``
+     - Frames of one flow back to back with both meters, and a flow idle for
+       longer than the TAT range.
+   * - ``e6_not_keyed``, ``e6_not_keyed_chained``
+     - Frames the engine does not key are metered on their class's shared
+       pair, driven directly and behind ``kt_top``.
+   * - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_five_colliding``
+     - 16,384 and 20,000 flows in rotation behind ``kt_top``, and five flows
+       in one engine set.
+   * - ``e1_paced_flow_aged_out``
+     - A paced flow keeps its backlog while ``kt_top`` ages its entry out.
+   * - ``scrub_race``, ``e2_stall_with_scrub``
+     - Pairs of frames of idle flows that scrubbing may be visiting, and a
+       long ``m_pvd`` stall with small tolerances while scrubbing runs.
+   * - ``e9_time_steps``, ``e9_steps_random``, ``time_near_top``
+     - Forward and backward time steps with packets queued, steps at random
+       cycles with first beats in the jump cycle, and time near the top of
+       its 64-bit range.
+   * - ``jumbo_early_verdict``, ``record_queue_limit``
+     - Verdicts ahead of their frame's last beat, lengths around saturation,
+       and verdicts held back until 32 records wait.
+   * - ``keep_faults``, ``ctrl_writes_in_traffic``
+     - Keep faults before and after the record, and CTRL writes in traffic.
+   * - ``e4_writes_around_acceptance``, ``e4_profile_between_words``
+     - Class-map and profile writes around every verdict acceptance and
+       between the two words of a profile.
+   * - ``counters_in_traffic``
+     - Counter reads back to back in traffic.
+   * - ``regs_map``, ``regs_encodings``, ``regs_profile_limits``
+     - Every word of the map, holes, unaligned and read-only accesses, field
+       encodings, the profile shadow and the limits of T and tolerance.
+   * - ``random_direct``, ``chain_random``
+     - Random traffic, classes, backpressure, writes and resets in mid-traffic,
+       driven directly and behind ``kt_top``.
+
+Engine unit testbenches
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - What it checks
+   * - pol-join
+     - Pass-through, records and admission of ``kt_pol_join`` against a
+       reference parser, in the simulator and in Verilator.
+   * - pol-rate
+     - The snapshot rule, increments against a wide reference, throughput and
+       flow control of ``kt_pol_rate``, in the simulator and in Verilator.
+   * - pol-regs
+     - ``kt_pol_regs`` against a model of its register map, in the simulator
+       and in Verilator, and ``sw/kt_pol_regs.h`` against the map.
+   * - pol-pipe
+     - ``kt_pol_pipe`` and ``kt_pol_table`` against a serial reference of the
+       metering rules, in the simulator only.
+
+Engine cover points
+-------------------
+
+The engine's cover points are in ``dv/coverage/kt_cover_pol_*.sv``, bound into
+the engine by ``kt_cover_pol_bind.sv`` in the coverage build of the engine
+harness only. The ``KT_COVER`` points of the engine's RTL count as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Area
+     - Cover points
+   * - Lookup
+     - Hit, insertion into an invalid way, replacement of an idle way, the
+       shared pair because the set is full, a packet not keyed on the shared
+       pair, and an unmetered packet.
+   * - Bypass
+     - A packet that hits the way the older op writes (same flow), and one
+       that uses another way of the set the older op writes.
+   * - Metering
+     - Each colour, red drop, pace overflow and a pace delay above zero.
+   * - Scrubbing and credits
+     - Scrub invalidation of a way and of a shared pair, a forced scrub slot
+       with a packet waiting that has a credit, and a packet waiting at issue
+       without a credit.
+   * - Time steps and sweeps
+     - A forward and a backward step, a packet metered while the step drains,
+       the invalidating sweep, the resume, and the end of the sweep after
+       reset.
+   * - Records
+     - A verdict waiting for its frame's record, a first beat refused because
+       32 records wait, and a saturated length.
+   * - Registers
+     - PSLVERR at an unmapped and at an unaligned address, on a read-only
+       register, on partial strobes and on a profile out of range, and a
+       profile commit.
+
+Engine coverage
+---------------
+
+``make coverage`` builds the engine harness with ``make test-pol-vl`` and
+runs every test of ``make test-pol``, together with the Verilator builds of
+the pol-join, pol-rate and pol-regs testbenches. The harness ends each test
+in its own process without writing coverage, so the bound module
+``kt_cover_pol_top`` writes one data file per test from its final block, and
+the target fails unless there is one for every test. The engine's files
+(``kt_pol_*.sv``) are reported in a table of their own, and each of them must
+reach 90 % of lines and of branches. The files the engine shares with
+``kt_top`` (the parser, FIFOs, RAM and reset synchronizer) count with
+``kt_top``, and the engine's tests add to their figures.
+
+Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:
+
+* the ``default`` arm of the state case in ``kt_pol_pipe``, which cannot run
+  because the state register is only ever loaded with one of its three named
+  states;
+* the ``admit_full`` cover point of the parser inside ``kt_pol_join``. The
+  join drives the parser's enable low once 32 records are queued or being
+  built, and the parser's own count of frames not yet pushed never exceeds
+  the join's, so the parser's limit never refuses a first beat there.
+
+One run of ``make coverage`` at ``SEED=1`` gave these figures for the engine
+after the waivers, and every cover point of the engine was hit. The run had
+three cores. On them the engine's four builds and their tests took about five
+minutes on their own, most of it in the Verilator build of the harness, and
+the whole target took nine to ten minutes from an empty build folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``kt_pol_join.sv``
+     - 72 of 72
+     - 33 of 33
+   * - ``kt_pol_meter.sv``
+     - 30 of 30
+     - 22 of 22
+   * - ``kt_pol_out.sv``
+     - 22 of 22
+     - 16 of 16
+   * - ``kt_pol_pipe.sv``
+     - 267 of 267
+     - 109 of 109
+   * - ``kt_pol_rate.sv``
+     - 62 of 62
+     - 27 of 27
+   * - ``kt_pol_regs.sv``
+     - 166 of 166
+     - 54 of 54
+   * - ``kt_pol_table.sv``
+     - 4 of 4
+     - 4 of 4
+   * - Total
+     - 623 of 623 (100 %)
+     - 265 of 265 (100 %)
 
 Not yet covered
 ===============
@@ -474,3 +684,7 @@ Not yet covered
 * Coverage is measured at one seed. Other seeds run in ``make test-top`` but
   are not merged.
 * ``make model`` runs outside CI.
+* The pol-pipe testbench runs in the simulator only and writes no coverage,
+  so it is left out of the engine's figures.
+* The runtime that the engine adds to ``make coverage`` on eight cores has not
+  been measured.
