@@ -26,6 +26,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
+# The engine's rate unit has some 1,570 ports on about 600 um2 of cells. At
+# the usual utilization its edge holds too few pin slots, so its core is
+# spread out instead.
+ifeq ($(KT_TOP),kt_pol_rate)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
