@@ -1,16 +1,21 @@
 # PLACE AND ROUTE UNIT BY UNIT (make pnr)
-# The whole design is past 40,000 cells, so each unit under the top is
-# synthesized, laid out, checked and proved equal to its RTL on its own, all
-# from the one layout config and SDC in syn/. Runs outside CI.
+# kt_top and the policer engine are each past 40,000 cells, so every unit
+# under either top is synthesized, laid out, checked and proved equal to its
+# RTL on its own, all from the one layout config and SDC in syn/. Runs
+# outside CI.
 GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 PNR_DIR = $(BUILD)/pnr
 # The reset synchronizer is two flops, too small a die for the power grid, so
-# it is left to the timing of the whole design.
-PNR_UNITS ?= kt_rx_parser kt_meta_fifo kt_entropy kt_update_pipe kt_feature_alu \
+# it is left to the timing of the whole design. The engine's units are
+# synthesized from its own file list.
+PNR_TOP_UNITS = kt_rx_parser kt_meta_fifo kt_entropy kt_update_pipe kt_feature_alu \
   kt_tree kt_verdict kt_export kt_regs
+PNR_ENGINE_UNITS = kt_pol_join kt_pol_rate kt_pol_pipe kt_pol_table kt_pol_out kt_pol_regs
+PNR_UNITS ?= $(PNR_TOP_UNITS) $(PNR_ENGINE_UNITS)
+pnr_design = $(if $(filter $(1),$(PNR_ENGINE_UNITS)),kt_pol_top,kt_top)
 PNR_JOBS ?= 4
 PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 1 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 PNR_EQ_WALL ?= 3600
@@ -41,7 +46,8 @@ pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
 	-$(MAKE) -f $(ROOT)/tools/pnr.mk -k -j$(PNR_JOBS) ROOT=$(ROOT) BUILD=$(BUILD) pnr-units
-	python3 $(ROOT)/tools/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) --write $(PNR_DIR)/summary.txt
+	python3 $(ROOT)/tools/pnr_summary.py $(PNR_DIR) $(filter-out $(PNR_ENGINE_UNITS),$(PNR_UNITS)) \
+	  --engine $(filter $(PNR_ENGINE_UNITS),$(PNR_UNITS)) --write $(PNR_DIR)/summary.txt
 
 pnr-units: $(PNR_UNITS:%=$(PNR_DIR)/%/unit.done)
 
@@ -51,7 +57,7 @@ pnr-units: $(PNR_UNITS:%=$(PNR_DIR)/%/unit.done)
 $(PNR_DIR)/%/unit.done:
 	rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow $(PNR_DIR)/$*/eq/in
 	cd $(PNR_DIR)/$*/synth && $(GATESYN) $(ROOT)/tools/synth.tcl flat $(ROOT) . $(ASAP7_DIR) \
-	  $(PNR_CORES) $* > synth.log 2>&1
+	  $(PNR_CORES) $* $(call pnr_design,$*) > synth.log 2>&1
 	cd $(PNR_DIR)/$*/flow && $(call pnr_flow,$*) > flow.log 2>&1
 	cd $(PNR_DIR)/$*/flow && $(call pnr_flow,$*) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \

@@ -75,13 +75,41 @@ def figures(unit_dir, unit):
     return found
 
 
+def unit_lines(folder, unit, failed):
+    try:
+        found = figures(folder / unit, unit)
+    except (Missing, ValueError, json.JSONDecodeError) as error:
+        failed.append(f"{unit}: {error}")
+        return [f"{unit:16} missing: {error}"]
+    slacks = []
+    for check in CHECKS:
+        for corner in CORNERS:
+            _, worst, total = found[f"{check}_{corner}"]
+            slacks.append(f"{worst:>8.1f}/{total:<8.1f}")
+            if worst < 0 or total < 0:
+                failed.append(f"{unit}: negative {check} slack at {corner}")
+    wall = found["eq_wall"]
+    verdict = f"{found['eq_verdict']} {wall:.0f}s" if wall is not None else found["eq_verdict"]
+    if found["unrouted"]:
+        failed.append(f"{unit}: {found['unrouted']} of {found['nets']} nets unrouted")
+    if found["drc"] or found["drc_report"]:
+        failed.append(f"{unit}: {max(found['drc'], found['drc_report'])} router DRC violations")
+    if found["eq_exit"] != 0 or found["eq_verdict"] != "EQUIVALENT":
+        failed.append(f"{unit}: equivalence {found['eq_verdict']} (exit {found['eq_exit']})")
+    return [f"{unit:16} {found['synth_cells']:>7} {found['cells']:>7} {found['macros']:>3} "
+            f"{found['unrouted']:>8} {found['drc']:>4} " + " ".join(slacks) + f"  {verdict:>22}"]
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Print the figures of make pnr; fail on a missing figure or a failed check.")
     parser.add_argument("folder", type=Path)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("units", nargs="*", help="units of kt_top")
+    parser.add_argument("--engine", nargs="*", default=[], help="units of kt_pol_top")
     parser.add_argument("--write", type=Path, help="also write the summary here")
     args = parser.parse_args()
+    if not args.units and not args.engine:
+        parser.error("no units given")
 
     lines = []
     failed = []
@@ -90,36 +118,19 @@ def main():
             + f"  {'equivalence':>22}")
     lines.append("cells after synthesis and routed (tap cells left out); slack in ps as WNS/TNS;")
     lines.append("equivalence as verdict and seconds")
-    lines.append(head)
-    for unit in args.units:
-        try:
-            found = figures(args.folder / unit, unit)
-        except (Missing, ValueError, json.JSONDecodeError) as error:
-            lines.append(f"{unit:16} missing: {error}")
-            failed.append(f"{unit}: {error}")
+    for block, units in (("kt_top", args.units), ("kt_pol_top", args.engine)):
+        if not units:
             continue
-        slacks = []
-        for check in CHECKS:
-            for corner in CORNERS:
-                _, worst, total = found[f"{check}_{corner}"]
-                slacks.append(f"{worst:>8.1f}/{total:<8.1f}")
-                if worst < 0 or total < 0:
-                    failed.append(f"{unit}: negative {check} slack at {corner}")
-        wall = found["eq_wall"]
-        verdict = f"{found['eq_verdict']} {wall:.0f}s" if wall is not None else found["eq_verdict"]
-        lines.append(f"{unit:16} {found['synth_cells']:>7} {found['cells']:>7} {found['macros']:>3} "
-                     f"{found['unrouted']:>8} {found['drc']:>4} " + " ".join(slacks)
-                     + f"  {verdict:>22}")
-        if found["unrouted"]:
-            failed.append(f"{unit}: {found['unrouted']} of {found['nets']} nets unrouted")
-        if found["drc"] or found["drc_report"]:
-            failed.append(f"{unit}: {max(found['drc'], found['drc_report'])} router DRC violations")
-        if found["eq_exit"] != 0 or found["eq_verdict"] != "EQUIVALENT":
-            failed.append(f"{unit}: equivalence {found['eq_verdict']} (exit {found['eq_exit']})")
+        lines.append("")
+        lines.append(block)
+        lines.append(head)
+        for unit in units:
+            lines.extend(unit_lines(args.folder, unit, failed))
     lines.append("")
     for text in failed:
         lines.append(f"FAIL {text}")
-    lines.append(f"pnr summary: {len(args.units)} units, {len(failed)} failures")
+    count = len(args.units) + len(args.engine)
+    lines.append(f"pnr summary: {count} units, {len(failed)} failures")
     text = "\n".join(lines) + "\n"
     print(text, end="")
     if args.write:
