@@ -158,16 +158,17 @@ module kt_pol_rate
     end
   end
 
-  // The product is written as a sum of rows, which synthesis builds as one
-  // carry-save tree. Its own multiply operator came out slower here.
-  always_comb begin
-    mul_product = ProdW'(mul_round_q);
-    for (int i = 0; i < KP_LEN_W; i++) begin
-      if (mul_len_q[i]) begin
-        mul_product = mul_product + (ProdW'(mul_man_q) << i);
-      end
-    end
-  end
+  // The rounding half unit rides as the multiplier's addend row, so no carry
+  // chain follows the shift
+  kt_mul #(
+      .AWidth(KP_LEN_W + 1),
+      .BWidth(KP_MAN_W)
+  ) u_mul (
+    .a_i      ({1'b0, mul_len_q}),
+    .b_i      (mul_man_q),
+    .addend_i (ProdW'(mul_round_q)),
+    .product_o(mul_product)
+  );
 
   // The product register runs free. Its operands only change at acceptance
   // and after A, so it still holds B's product while the op waits at issue.

@@ -8,6 +8,7 @@ ${KT_ROOT}/rtl/kt_ram_sp.sv
 ${KT_ROOT}/rtl/kt_rx_crc.sv
 ${KT_ROOT}/rtl/kt_rx_window.sv
 ${KT_ROOT}/rtl/kt_rx_parser.sv
+${KT_ROOT}/rtl/kt_mul.sv
 ${KT_ROOT}/rtl/kt_pol_join.sv
 ${KT_ROOT}/rtl/kt_pol_rate.sv
 ${KT_ROOT}/rtl/kt_pol_table.sv

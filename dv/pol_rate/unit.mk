@@ -1,6 +1,7 @@
 # Policer rate unit test, in the simulator and in Verilator.
 POL_RATE_DIR := $(ROOT)/dv/pol_rate
-POL_RATE_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_pol_rate.sv \
+POL_RATE_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_mul.sv \
+  $(ROOT)/rtl/kt_pol_rate.sv \
   $(POL_RATE_DIR)/tb_pol_rate.sv
 POL_RATE_OPTS := --timescale 1ns/100ps +incdir+$(ROOT)/rtl
 
