@@ -278,8 +278,10 @@ def engine_figures(out):
     if figures["flops"] + figures["latches"] != figures["registers"]:
         raise Missing("flops and latches of the engine do not add up to its registers")
 
-    # Products
-    figures["products"] = products_of(read(out / "reference.json"))
+    # Products: operators and instances of the shared multiplier
+    reference = read(out / "reference.json")
+    figures["products"] = products_of(reference)
+    figures["mul_instances"] = multipliers_of(reference, read(out / "reference.found"))
     figures["planned"] = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
 
     # Timing
@@ -333,17 +335,18 @@ def engine_lines(engine, top):
         ("flops", "flops", "{}"),
         ("area um2", "area", "{:.1f}"),
         (f"macros ({MACRO})", "macros", "{}"),
-        ("products of two variables", "multipliers", "{}"),
+        ("multipliers", "multipliers", "{}"),
         ("worst setup slack before repair, ps", "wns", "{:+.1f}"),
         ("worst setup slack, layout estimate, ps", "estimate", "{:+d}"),
         ("endpoints below 0 ps before repair", "failing_count", "{}"),
     ]
-    engine = dict(engine, multipliers=len(engine["products"]),
+    engine = dict(engine, multipliers=len(engine["products"]) + len(engine["mul_instances"]),
                   failing_count=len(engine["failing"]))
     for label, key, form in rows:
         lines.append(f"  {label:<40} {form.format(top[key]):>12} {form.format(engine[key]):>12}")
-    lines.append("  products of two variables in the engine: " + (", ".join(
-        f"{p['a']} x {p['b']} -> {p['y']} bits in {p['scope']}" for p in engine["products"])
+    lines.append("  multipliers in the engine: " + (", ".join(
+        [f"{p['a']} x {p['b']} -> {p['y']} bits in {p['scope']}" for p in engine["products"]]
+        + [f"{MUL_MODULE} {m['instance']}, {m['y']} bits" for m in engine["mul_instances"]])
         or "none"))
     lines.append(f"  of them built as products: {len(engine['planned'])}")
     lines.append("")
@@ -561,7 +564,8 @@ def main():
     if engine:
         lines += engine_lines(engine, {
             "name": args.top, "cells": cells, "flops": flops, "area": area, "macros": macros,
-            "multipliers": len(products), "wns": wns, "estimate": estimate_slack,
+            "multipliers": len(products) + len(multipliers), "wns": wns,
+            "estimate": estimate_slack,
             "failing_count": len(failing)})
     say("CHECKS")
     check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
@@ -583,17 +587,20 @@ def main():
     check(abs(whole["area"] - unit_area) < 0.01 * unit_area,
           f"units add up to {whole['area']:.1f} of {unit_area:.1f} um2")
     check(estimate_slack >= 0, f"estimate of the layout {estimate_slack:+d} ps")
+    check(wns >= 0, f"worst setup slack before repair {wns:+.1f} ps, 0 ps or more expected")
     if engine:
         check(engine["macros"] == ENGINE_MACROS_EXPECTED,
               f"engine: {engine['macros']} macros, {ENGINE_MACROS_EXPECTED} expected")
-        check(len(engine["products"]) == ENGINE_PRODUCTS_EXPECTED,
-              f"engine: {len(engine['products'])} products of two variables, "
-              f"exactly {ENGINE_PRODUCTS_EXPECTED} expected")
+        engine_count = len(engine["products"]) + len(engine["mul_instances"])
+        check(engine_count == ENGINE_PRODUCTS_EXPECTED,
+              f"engine: {engine_count} multipliers, exactly {ENGINE_PRODUCTS_EXPECTED} expected")
         check(engine["latches"] == 0, f"engine: {engine['latches']} latches")
         check(abs(engine["whole"]["area"] - engine["unit_area"]) < 0.01 * engine["unit_area"],
               f"engine: units add up to {engine['whole']['area']:.1f} of "
               f"{engine['unit_area']:.1f} um2")
         check(engine["estimate"] >= 0, f"engine: estimate of the layout {engine['estimate']:+d} ps")
+        check(engine["wns"] >= 0, f"engine: worst setup slack before repair {engine['wns']:+.1f} ps, "
+              f"0 ps or more expected")
     say()
     say(f"synth summary: {len(failed)} of {len(checks)} checks failed" if failed
         else f"synth summary: all {len(checks)} checks passed")
