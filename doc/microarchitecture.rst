@@ -222,3 +222,8 @@ beat at the latest, plus its pipeline), the record queue, the wait for a slot
 (3 cycles), issue to tree input (16 cycles), the tree (8 cycles) and the
 verdict FIFO. The admission limit of four records bounds the queue term.
 Measured figures are in the README.
+
+Policer and pacing engine
+=========================
+
+.. include:: policer_units.rst

@@ -311,3 +311,42 @@ Decisions the specification must state
 * The victim is the way with the largest idle time (now minus last arrival),
   ties to the lowest way, and aging evicts when the idle time is strictly
   greater than the timeout.
+
+Policer pipeline model
+======================
+
+``model/kt_pol_pipe.m`` models ``kt_pol_pipe`` at two sets of two ways with
+one shared pair, the one-slot set bypass and the scrubber, cycle by cycle,
+against a serial table. Times are offsets from the newest arrival that
+saturate at a floor, so every comparison the pipeline makes stays exact. It
+leaves out the reset and time-step sweeps (no op issues during either), a
+second policer, more than one class, TAT wrap, staleness of ``t_ref`` and the
+register slices of the rate and output units. It checks that meter state and
+every outcome equal serial application, that a flow holds at most one way,
+that nothing is lost or duplicated, and that the pipeline never deadlocks.
+
+=================  =========  ========  ==========================================
+Configuration      States     Time      Content
+=================  =========  ========  ==========================================
+``pol_mark``       805,389    about     2 sets, 4 flows, a policer, red marked
+                              50 s
+``pol_stall``      194,929    18 s      1 set, output queue stalls
+``pol_pace``       339,893    19 s      1 set, a pacer
+``pol_pace_drop``  65,513     4 s       1 set, a pacer, red dropped
+=================  =========  ========  ==========================================
+
+A pacer with two sets did not finish within five minutes, so the pacer and
+stall configurations have one set. ``make model-check-fault`` plants four
+faults (no TAT bypass, no valid and tag bypass, a scrub that judges the RAM's
+TATs, no shared-pair bypass), and each is caught within three slots. Each
+trace became a directed scenario of ``make test-pol-pipe``.
+
+Writing the model settled these points of the pipe:
+
+* The shared pair is read at c1, because a 16-way select in front of the
+  adders did not fit the cycle, so the pair needs a bypass from the op one
+  slot older, like the ways.
+* A scrub visit judges the bypassed TATs, not the RAM's, or it invalidates a
+  context that the op ahead of it has just charged.
+* Only the op one slot older can still have a write outstanding when an op
+  reads its set, so a bypass one slot deep is enough.
