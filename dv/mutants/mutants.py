@@ -96,8 +96,13 @@ def candidates(files):
     for path in files:
         with open(path) as handle:
             lines = handle.read().split("\n")
+        depth = 0  # open parentheses of an assertion or cover macro
         for number, line in enumerate(lines, 1):
             stripped = line.strip()
+            code = line.split("//")[0]
+            if depth or re.match(r"`KT_(ASSERT|ASSUME|COVER)", stripped):
+                depth += code.count("(") - code.count(")")
+                continue
             names = identifiers(code_part(line)[1])
             if (not stripped or stripped.startswith("//") or stripped.startswith("`")
                     or stripped.startswith("for ") or stripped.startswith("for(")
