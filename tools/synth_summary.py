@@ -220,6 +220,7 @@ REPORT_LINES = {
     ],
     "failing.txt": [
         r"Endpoint \S+, slack -[\d.]+, from \S+",
+        r"no path is found",
     ],
     "unit_slack.txt": [
         r"Unit \S+",
@@ -234,6 +235,7 @@ REPORT_LINES = {
         r"\s+[-\d.]+\s+arrival at \S+ \(\S+\)",
         r"\s+[-\d.]+\s+required",
         r"\s+-[\d.]+\s+slack \(violated\)",
+        r"no path is found",
     ],
 }
 
