@@ -125,7 +125,7 @@ module tb_pol_regs;
       n_pass++;
     end else begin
       n_fail++;
-      $display("%0t ERROR %s", $time, what);
+      if (n_fail <= 30) $display("%0t ERROR %s", $time, what);
     end
   endfunction
 
