@@ -123,6 +123,14 @@ module tb_pol_join;
   // ---------------------------------------------------------------------------
   // CYCLE CHECKS AND DRIVE
   // ---------------------------------------------------------------------------
+  // A run takes about 44,000 cycles. A design that stops taking beats would
+  // leave the drive loops waiting, so the run fails at ten times that.
+  localparam int unsigned WatchdogCycles = 440_000;
+
+  always @(posedge clk) begin
+    if (cycle >= WatchdogCycles) $fatal(1, "cycle watchdog: no end after %0d cycles", cycle);
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -585,6 +593,7 @@ module tb_pol_join;
     if (seen_full == 0) report.fail("the record queue never filled");
     if (seen_key_first == 0) report.fail("no key waited for its length");
     if (records_done == 0) report.fail("no records checked");
+    $display("tb_pol_join: %0d cycles", cycle);
     if (report.errors == 0) $display("tb_pol_join: PASSED");
     else $display("tb_pol_join: FAILED with %0d errors", report.errors);
     $finish;
