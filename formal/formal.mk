@@ -34,8 +34,8 @@ test-formal-sva:
 	cd $(FORMAL_OUT)/sim && for seed in $(FORMAL_SEEDS); do \
 	  $(SIM) -I$(ROOT)/rtl $(FORMAL_RTL) $(FORMAL_SVA) --top tb_pipe_sva --seed $$seed \
 	    || exit 1; \
-	  $(SIM) -I$(ROOT)/rtl $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) --top tb_pol_pipe_sva --seed $$seed \
-	    || exit 1; \
+	  $(SIM) -I$(ROOT)/rtl -I$(FORMAL_DIR) $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) \
+	    --top tb_pol_pipe_sva --seed $$seed || exit 1; \
 	done
 
 $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva: $(FORMAL_RTL) $(FORMAL_SVA)
@@ -44,9 +44,9 @@ $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva: $(FORMAL_RTL) $(FORMAL_SVA)
 	  $(FORMAL_RTL) $(FORMAL_SVA) --top-module tb_pipe_sva -Mdir $(dir $@) -j 4 \
 	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
 
-$(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva: $(POL_FORMAL_RTL) $(POL_FORMAL_SVA)
+$(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva: $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) $(FORMAL_DIR)/kt_pol_rules.svh
 	mkdir -p $(dir $@)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl -I$(FORMAL_DIR) \
 	  $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) --top-module tb_pol_pipe_sva -Mdir $(dir $@) -j 4 \
 	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
 

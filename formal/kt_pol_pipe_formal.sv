@@ -137,154 +137,7 @@ module kt_pol_pipe_formal
   // ---------------------------------------------------------------------------
   // METERING RULES
   // ---------------------------------------------------------------------------
-  function automatic diff_t d(tat_t x, tat_t y);
-    tat_t r;
-    r = x - y;
-    return diff_t'($signed(r));
-  endfunction
-
-  function automatic logic above(tat_t x, tat_t y);
-    return d(x, y) > 0;
-  endfunction
-
-  function automatic logic conforms(tat_t tat, tat_t now, logic [KP_TOL_W-1:0] tol);
-    return d(tat, now) <= diff_t'({tol, KP_FRAC_W'(0)});
-  endfunction
-
-  function automatic logic idle(kp_entry_t e, tat_t now);
-    return !above(e.tat_a, now) && !above(e.tat_b, now);
-  endfunction
-
-  typedef struct packed {
-    logic            use_pair;
-    logic [WayW-1:0] way;
-    logic            fresh;
-  } choice_t;
-
-  // Hit, else the lowest invalid way, else the lowest idle way, else the pair
-  function automatic choice_t choose(kp_entry_t [Ways-1:0] set_e, kp_entry_t pair_e, kp_op_t op);
-    choice_t c;
-    logic    found;
-    c     = '0;
-    found = 1'b0;
-    if (op.rec.keyed) begin
-      for (int w = 0; w < Ways; w++) begin
-        if (!found && set_e[w].valid && set_e[w].tag == op.rec.tag) begin
-          c.way = WayW'(w);
-          found = 1'b1;
-        end
-      end
-      for (int w = 0; w < Ways; w++) begin
-        if (!found && !set_e[w].valid) begin
-          c.way   = WayW'(w);
-          c.fresh = 1'b1;
-          found   = 1'b1;
-        end
-      end
-      for (int w = 0; w < Ways; w++) begin
-        if (!found && idle(set_e[w], op.rec.now)) begin
-          c.way   = WayW'(w);
-          c.fresh = 1'b1;
-          found   = 1'b1;
-        end
-      end
-    end
-    if (!found) begin
-      c.use_pair = 1'b1;
-      c.fresh    = !pair_e.valid;
-    end
-    return c;
-  endfunction
-
-  typedef struct packed {
-    logic                  shared;
-    kp_result_t            result;
-    logic [KP_DELAY_W-1:0] delay;
-  } outcome_t;
-
-  typedef struct packed {
-    outcome_t out;
-    tat_t     tat_a;
-    tat_t     tat_b;
-  } metered_t;
-
-  function automatic metered_t meter(tat_t ta, tat_t tb, kp_op_t op);
-    metered_t m;
-    tat_t     now;
-    logic a, b_police, b_pace;
-    logic conf_a, conf_b;
-    logic red, yellow;
-    logic drop_red, drop_pace;
-
-    now      = op.rec.now;
-    a        = op.a.en;
-    b_police = op.b.en && !op.cls.b_pacer;
-    b_pace   = op.b.en && op.cls.b_pacer;
-    conf_a   = conforms(ta, now, op.a.tol);
-    conf_b   = conforms(tb, now, op.b.tol);
-
-    // Colour
-    red    = 1'b0;
-    yellow = 1'b0;
-    if (a && b_police) begin
-      red    = !conf_b;
-      yellow = conf_b && !conf_a;
-    end else if (a) begin
-      red = !conf_a;
-    end else if (b_police) begin
-      red = !conf_b;
-    end
-    drop_red = red && op.cls.red_drop;
-
-    // Pacer. R = max(TAT_B, now) lies above now by d(TAT_B, now) when TAT_B
-    // is above now and by zero otherwise, so R overflows the horizon exactly
-    // when TAT_B does not conform to it.
-    m         = '0;
-    m.tat_a   = above(ta, now) ? ta : now;
-    m.tat_b   = above(tb, now) ? tb : now;
-    drop_pace = 1'b0;
-    if (b_pace && !drop_red) begin
-      if (!conf_b) begin
-        drop_pace = 1'b1;
-      end else begin
-        m.out.delay = above(tb, now) ? KP_DELAY_W'((tb - now) >> KP_FRAC_W) : '0;
-        m.tat_b     = above(tb, now) ? tb + tat_t'(op.b.inc) : now + tat_t'(op.b.inc);
-      end
-    end
-
-    // Policers, max(TAT, now) + inc
-    if (!drop_red && !drop_pace && !red) begin
-      if (a && !yellow) begin
-        m.tat_a = above(ta, now) ? ta + tat_t'(op.a.inc) : now + tat_t'(op.a.inc);
-      end
-      if (b_police) begin
-        m.tat_b = above(tb, now) ? tb + tat_t'(op.b.inc) : now + tat_t'(op.b.inc);
-      end
-    end
-
-    m.out.result.colour    = red ? KP_RED : (yellow ? KP_YELLOW : KP_GREEN);
-    m.out.result.drop      = drop_red || drop_pace;
-    m.out.result.cause     = drop_red ? KP_DROP_RED : (drop_pace ? KP_DROP_PACE : KP_DROP_NONE);
-    m.out.result.a_applied = a;
-    m.out.result.b_applied = op.b.en;
-    m.out.result.pacer     = b_pace;
-    return m;
-  endfunction
-
-  function automatic logic [ClassW-1:0] pair_of(kp_op_t op);
-    kt_verdict_t v;
-    v = kt_verdict_t'(op.vrd);
-    return v.cls[ClassW-1:0];
-  endfunction
-
-  function automatic logic metered(kp_op_t op);
-    return op.a.en || op.b.en;
-  endfunction
-
-  function automatic logic same(kp_entry_t x, kp_entry_t y);
-    return x.valid == y.valid && (!x.valid || (x.tag == y.tag && x.tat_a == y.tat_a
-                                               && x.tat_b == y.tat_b));
-  endfunction
+  `include "kt_pol_rules.svh"
 
   // ---------------------------------------------------------------------------
   // SLOT PHASE AND OPS IN FLIGHT
@@ -444,22 +297,6 @@ module kt_pol_pipe_formal
   assign op_set   = at_meter.op.rec.set[SetW-1:0];
   assign op_pair  = pair_of(at_meter.op);
 
-  function automatic metered_t apply(kp_entry_t ctx, logic fresh, kp_op_t op);
-    if (fresh) begin
-      return meter(op.rec.now, op.rec.now, op);
-    end
-    return meter(ctx.tat_a, ctx.tat_b, op);
-  endfunction
-
-  function automatic kp_entry_t written(metered_t m, logic [KP_TAG_W-1:0] tag);
-    kp_entry_t e;
-    e.valid = 1'b1;
-    e.tag   = tag;
-    e.tat_a = m.tat_a;
-    e.tat_b = m.tat_b;
-    return e;
-  endfunction
-
   always_comb begin
     sh_d      = sh_q;
     shp_d     = shp_q;
@@ -614,11 +451,13 @@ module kt_pol_pipe_formal
   // ---------------------------------------------------------------------------
   // PROPERTY 3: SCRUBBING IS INVISIBLE
   // ---------------------------------------------------------------------------
+  // Checked on the serial shadow at c4, which property 1 ties to the design.
+  // The simulator also checks the design's own results against it.
   outcome_t out_outcome;
 
   assign out_outcome = '{shared: out_pvd.shared, result: out_pvd.result, delay: out_pvd.delay};
 
-  `KT_ASSERT_ALWAYS(unscrubbed_outcome, !push_due || out_outcome == ns_out_q)
+  `KT_ASSERT_ALWAYS(unscrubbed_outcome, !at_meter.pkt || sh_out == ns_out)
 
   // ---------------------------------------------------------------------------
   // PROPERTY 4: NOTHING LOST OR DUPLICATED
@@ -664,6 +503,7 @@ module kt_pol_pipe_formal
   logic cover_shared_full;
   logic cover_scrub_way;
   logic cover_pace_drop;
+  logic cover_scrub_met;
 
   assign cover_hit_bypassed = dut.look_live_q && dut.op0_q.kind == 2'd1 && dut.op0_q.keyed
                               && |(dut.hit_vec & dut.view_byp_q);
@@ -671,10 +511,15 @@ module kt_pol_pipe_formal
   assign cover_scrub_way = dut.phase_q == 2'd1 && dut.op1_q.kind == 2'd2 && dut.op1_q.wr_way;
   assign cover_pace_drop = push_due && exp_pvd_q.result.cause == KP_DROP_PACE;
 
+  // A packet meets a new context where the unscrubbed shadow keeps an old one
+  assign cover_scrub_met = at_meter.pkt && metered(at_meter.op) && sh_choice.fresh
+                           && !ns_choice.fresh;
+
   `KT_COVER(hit_bypassed, cover_hit_bypassed)
   `KT_COVER(shared_full, cover_shared_full)
   `KT_COVER(scrub_way, cover_scrub_way)
   `KT_COVER(pace_drop, cover_pace_drop)
+  `KT_COVER(scrub_met, cover_scrub_met)
 
 `ifdef KT_POL_REACH
   // Each reachability task keeps one of these and expects it to fail, which
@@ -685,6 +530,7 @@ module kt_pol_pipe_formal
       reach_shared_full : assert (!cover_shared_full);
       reach_scrub_way : assert (!cover_scrub_way);
       reach_pace_drop : assert (!cover_pace_drop);
+      reach_scrub_met : assert (!cover_scrub_met);
     end
   end
 `endif

@@ -191,6 +191,7 @@ module tb_pol_pipe_sva;
   int unsigned seen_pace_drop;
   int unsigned seen_forced;
   int unsigned seen_steps;
+  int unsigned seen_scrub_met;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -201,6 +202,7 @@ module tb_pol_pipe_sva;
       seen_pace_drop    <= seen_pace_drop + 32'(u_harness.cover_pace_drop);
       seen_forced       <= seen_forced + 32'(u_harness.dut.scrub_forced && u_harness.scrub_issue);
       seen_steps        <= seen_steps + 32'(u_harness.evt.time_step);
+      seen_scrub_met    <= seen_scrub_met + 32'(u_harness.cover_scrub_met);
     end
   end
 
@@ -215,6 +217,7 @@ module tb_pol_pipe_sva;
     seen_pace_drop    = 0;
     seen_forced       = 0;
     seen_steps        = 0;
+    seen_scrub_met    = 0;
     seq               = 0;
     step_wait         = 1'b0;
     time_ns           = 64'd1000;
@@ -228,10 +231,12 @@ module tb_pol_pipe_sva;
 
     $display("results %0d, hits bypassed %0d, shared on a full set %0d", seen_results,
              seen_hit_bypassed, seen_shared_full);
-    $display("ways scrubbed %0d, pace overflows %0d, forced scrub slots %0d, time steps %0d",
-             seen_scrub_way, seen_pace_drop, seen_forced, seen_steps);
+    $display("ways scrubbed %0d, packets meeting them %0d, pace overflows %0d", seen_scrub_way,
+             seen_scrub_met, seen_pace_drop);
+    $display("forced scrub slots %0d, time steps %0d", seen_forced, seen_steps);
     if (seen_results == 0 || seen_hit_bypassed == 0 || seen_shared_full == 0
-        || seen_scrub_way == 0 || seen_pace_drop == 0 || seen_forced == 0) begin
+        || seen_scrub_way == 0 || seen_scrub_met == 0 || seen_pace_drop == 0
+        || seen_forced == 0) begin
       $fatal(1, "random traffic missed an event the properties are about");
     end
     $display("tb_pol_pipe_sva: PASS");
