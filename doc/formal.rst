@@ -273,3 +273,221 @@ What is not proved
   the metadata record without deciding anything (ports, protocol, the no-L4,
   parse-error and bank flags).
 * The RAM macros (``KT_MACROS``). The proof uses the flop model.
+
+Policer pipe
+============
+
+We prove the policer engine's pipeline ``kt_pol_pipe`` with SymbiYosys at
+four sets and two ways, with ``kt_pol_table`` at that size and the flop model
+of the RAM wrapper behind it (both built with ``Sets = 4`` and ``Ways = 2``).
+TATs, packet times, increments and tolerances keep their full widths.
+Properties 1, 2, 4 and 5 below are proved unbounded by k-induction. Property 3
+is checked in simulation only. ``make formal`` also runs every task of
+``formal/kt_pol_pipe.sby`` and fails on a failed, undecided or broken task. ``make test-formal-sva`` and
+``make test-formal-sva-vl`` run the engine's properties in the simulator as
+well.
+
+Harness
+-------
+
+``formal/kt_pol_pipe_formal.sv`` instantiates the pipe and the table and
+drives the pipe's other inputs freely within the rules below. It records each
+op at issue (a packet op at ``op_ready_o``, a scrub visit with its ``t_ref``
+and the largest tolerance) and carries the record beside the op to c5. The
+metering rules of the engine specification (Metering, Lookup, Scrubbing) are
+written out once, as functions in ``formal/kt_pol_rules.svh``. The harness
+applies them to two shadows of the 8 ways and the shared pairs:
+
+* the serial shadow applies each op whole at its c4, in issue order, and
+  gives the extended verdict each packet must receive;
+* the unscrubbed shadow does the same but skips every scrub visit.
+
+A visit to pair ``q`` also looks at shared pair ``q mod 16``. At this size
+``q`` runs from 0 to 7, so pairs 8 to 15 are never visited.
+
+Environment
+-----------
+
+These are the only assumptions. In simulation they are assertions.
+
+==================================  ===================================================
+Input                               Rule
+==================================  ===================================================
+``rst_ni``                          low in the first cycle, free afterwards
+``op_valid_i``, ``op_i``            an op stays at issue unchanged until it issues
+                                    and carries the next sequence number in its
+                                    verdict. Its class is below 4, its set below 4,
+                                    its tag below 4 and both increments below 2^38.
+                                    No op waits during a sweep.
+``held_valid_i``, ``held_now_i``    high with the op's time while an op is at issue,
+                                    low during a sweep
+``oldest_*``, ``time_ns_i``         t_ref (from the held op, the oldest frame or
+                                    ``time_ns_i``, in that order) never falls while
+                                    the pipe runs, and every packet's time is at or
+                                    above the t_ref of every earlier cycle. Both
+                                    move by less than 2^38 TAT units (2^32 ns) per
+                                    cycle. The chain is held while a time step
+                                    drains and restarts with its sweep.
+``join_empty_i``, ``max_tol_i``,    free
+``out_credit_i``
+==================================  ===================================================
+
+The time rule leaves out the one case the specification exempts, a first
+beat accepted in the cycle of a time step.
+
+Properties
+----------
+
+Each property has a clocked boolean form in the harness and a concurrent form
+in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - #
+     - Assertions
+     - Statement
+   * - 1
+     - ``result_serial``, ``table_serial``, ``pairs_serial``
+     - Every extended verdict equals the serial one: colour, drop, cause,
+       delay, the meter and shared flags, and the fields copied from the op.
+       Outside a sweep the table (with this cycle's write applied) and the
+       shared pairs equal the serial shadow, tag and both TATs of every valid
+       context. The serial shadow applies scrub visits by the rule of the
+       specification, so a scrub invalidates exactly the contexts it should.
+   * - 2
+     - ``one_way``, ``one_way_per_flow`` (in the pipe)
+     - No tag is valid in two ways of a set in the table, and no lookup sees
+       two hits.
+   * - 3
+     - ``unscrubbed_outcome``
+     - The serial shadow and the unscrubbed shadow give every packet the same
+       colour, drop, cause, delay and shared flag. In simulation the design's
+       own results are also compared with the unscrubbed shadow.
+   * - 4
+     - ``push_once``, ``push_seq``, ``reserve_at_issue``, ``issue_in_slot``
+     - Ops issue only in phase 0 outside a sweep. Exactly one result is pushed
+       for each packet op, 5 cycles after issue, with that op's verdict, and
+       nothing else is pushed. Because sequence numbers are consecutive at
+       issue, results keep issue order.
+   * - 5
+     - ``issue_bound``, ``scrub_bound``, ``scrub_forced``
+     - An op at issue with a credit in every cycle issues within 5 cycles of
+       waiting, which includes one forced scrub slot. A running pipe gives the
+       scrubber a slot after at most 63 packet slots in a row.
+
+The assertions of ``kt_pol_pipe``, ``kt_pol_meter`` and ``kt_pol_table`` that
+survive ``KT_FORMAL`` are proved in both induction tasks.
+
+Results
+-------
+
+Run times are wall times of ``make formal`` with two jobs on the development
+machine, where the policer job takes about 7 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``prove``
+     - 2, 4, 5
+     - smtbmc, Bitwuzla
+     - k-induction, 10
+     - pass, unbounded
+     - 35 s
+   * - ``serial``
+     - 1, 2, 4, 5
+     - smtbmc, Bitwuzla
+     - k-induction, 7
+     - pass, unbounded
+     - 6.5 min
+   * - ``reach_*``
+     - reachability
+     - smtbmc, Bitwuzla
+     - BMC, 22
+     - all five reached
+     - under 2 min each
+
+The ``serial`` induction closes with a window of six cycles. Nearly all of its
+time goes into that one step, where the solver shows that the design's
+lookup and meter give the serial result from a set view that matches the
+shadow. Depth 10 closes as well but takes 7 minutes.
+
+Property 3 is not proved. Without a bound it does not hold, because a shadow
+that never scrubs sees its old TATs wrap after 2^39 ns. Bounded from reset,
+the first packet that meets a scrubbed context appears at step 18 (see
+``reach_scrub_met``), so a useful depth is at least 19. Bitwuzla checked
+depth 18 in 3.5 minutes and was still at step 18 after 6 minutes in a run to
+depth 24, and a harness of the rules alone, one op per cycle, spent more than
+3 minutes on its fourth step. The property is therefore left out of ``make
+formal`` and checked in simulation only. Property 1 still shows that every
+scrub follows its rule.
+
+Inductive strengthening
+-----------------------
+
+The ``h_*`` lemmas in the harness, proved with everything else, tie the
+design to the records: the slot phase, the scrub index and the output credits
+owed, the sweep pointer and the swept sets, the wait and run counters, the
+slot record ``op1_q`` at c4 (kind, fields and the lookup choice of the serial
+shadow), the set view and differences at c3, and the result TATs at c5.
+``KT_POL_NO_HELPERS`` leaves them out of the reachability tasks.
+
+Reachability
+------------
+
+Five ``reach_*`` tasks show that the environment admits the cases the
+properties are about, each expecting its assertion that the case never
+happens to fail.
+
+=====================  ================================================  ========
+Task                   Case                                              Step
+=====================  ================================================  ========
+``reach_hit``          a keyed packet hits a way bypassed from the op    14
+                       one slot older
+``reach_scrub``        a scrub visit invalidates a way                   15
+``reach_pace``         a packet is dropped for pace overflow             16
+``reach_scrub_met``    a packet meets a new context where the            18
+                       unscrubbed shadow keeps an old one
+``reach_shared``       a keyed packet finds its set full and uses the    19
+                       shared pair
+=====================  ================================================  ========
+
+Simulation
+----------
+
+``formal/tb_pol_pipe_sva.sv`` drives the harness with a queue of packets
+whose first-beat times follow a NIC time, in epochs that change the arrival
+rate, credits, keyed and metered shares, increments and tolerances, and that
+bring rare time steps (back, or 2^30 ns forward) and resets. It runs 40,000
+cycles per seed. The testbench fails if a run misses a bypassed hit, a full
+set, a scrub invalidation, a packet meeting a scrubbed context, a pace
+overflow or a forced scrub slot. Each seed sees about a thousand packets meet
+a scrubbed context.
+
+Faults caught
+-------------
+
+Three faults were run once on copies of the pipe outside the repository. With
+the forced scrub slot removed, ``prove`` fails on ``scrub_forced``. With the
+view taking the valid bit from the RAM instead of the older op, ``prove``
+fails on ``one_way_per_flow``. With the TAT bypass removed, the simulator
+(seed 1) fails ``result_serial``, ``table_serial``, ``pairs_serial`` and
+``unscrubbed_outcome``.
+
+What is not proved
+------------------
+
+* Property 3 (above).
+* Other sizes, classes above 3 and tags above two bits.
+* The rate, join, output and register units, which are reduced to the rules
+  of the environment. ``join_empty_i`` is free, so the drain of a time step is
+  not shown to end.
+* Counter events (``evt_o``) and the status outputs.
+* The RAM macros (``KT_MACROS``). The proof uses the flop model.
