@@ -423,9 +423,9 @@ Property 3 is not proved. Without a bound it does not hold, because a shadow
 that never scrubs sees its old TATs wrap after 2^39 ns. Bounded from reset,
 the first packet that meets a scrubbed context appears at step 18 (see
 ``reach_scrub_met``), so a useful depth is at least 19. Bitwuzla checked
-depth 18 in 3.5 minutes and was still at step 18 after 6 minutes in a run to
-depth 24, and a harness of the rules alone, one op per cycle, spent more than
-3 minutes on its fourth step. The property is therefore left out of ``make
+depth 18 in 3.5 minutes, but a run to depth 19 was stopped after 15 minutes
+on its last step (Yices after 5 minutes on step 16), and a harness of the
+rules alone, one op per cycle, spent more than 3 minutes on its fourth step. The property is therefore left out of ``make
 formal`` and checked in simulation only. Property 1 still shows that every
 scrub follows its rule.
 
