@@ -293,7 +293,9 @@ more cases.
        metered before the sweep, against contexts that a scrub may or may not
        have cleared.
      - minor
-     - The specification leaves that packet's outcome open.
+     - The specification leaves that packet's outcome open. The step
+       detector registers the time input for timing, so this holds for the
+       cycle of the step and the next.
      - ``e9_time_steps``
    * - S7
      - ``t_ref`` sampled a cycle after the scrub visit issues lets a later
