@@ -451,8 +451,8 @@ build folder on eight cores, most of it in the Verilator builds.
      - 100 %
      - 100 %
    * - Total
-     - 2,551 of 2,556 (99.8 %)
-     - 1,600 of 1,605 (99.7 %)
+     - 2,553 of 2,558 (99.8 %)
+     - 1,602 of 1,607 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
@@ -661,8 +661,8 @@ the whole target took nine to ten minutes from an empty build folder.
      - 267 of 267
      - 109 of 109
    * - ``kt_pol_rate.sv``
-     - 62 of 62
-     - 27 of 27
+     - 57 of 57
+     - 25 of 25
    * - ``kt_pol_regs.sv``
      - 166 of 166
      - 54 of 54
@@ -670,8 +670,8 @@ the whole target took nine to ten minutes from an empty build folder.
      - 4 of 4
      - 4 of 4
    * - Total
-     - 623 of 623 (100 %)
-     - 265 of 265 (100 %)
+     - 618 of 618 (100 %)
+     - 263 of 263 (100 %)
 
 Not yet covered
 ===============
