@@ -635,11 +635,11 @@ Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:
   built, and the parser's own count of frames not yet pushed never exceeds
   the join's, so the parser's limit never refuses a first beat there.
 
-One run of ``make coverage`` at ``SEED=1`` gave these figures for the engine
-after the waivers, and every cover point of the engine was hit. The run had
-three cores. On them the engine's four builds and their tests took about five
-minutes on their own, most of it in the Verilator build of the harness, and
-the whole target took nine to ten minutes from an empty build folder.
+The CI run of ``make coverage`` at ``SEED=1`` gave these figures for the
+engine after the waivers, and every cover point of the engine was hit. An
+earlier run limited to three cores took about five minutes for the engine's
+four builds and their tests, most of it in the Verilator build of the harness,
+and nine to ten minutes for the whole target from an empty build folder.
 
 .. list-table::
    :header-rows: 1
