@@ -8,26 +8,36 @@ classifies it with a decision tree that software loads over APB. One 64-bit
 verdict per packet leaves in arrival order, and flows that leave the table are
 exported with their statistics.
 
+This is release 1.0 of the classifier, `kt_top`. The repository also holds
+its companion block, the policer and pacing engine `kt_pol_top`, which sits
+behind `kt_top` and acts on its verdicts at 16,384 flows. Every unit of the
+engine is in RTL and tested at its top level, alone and behind `kt_top`. The
+engine is not part of release 1.0, and what it still lacks for its own
+release is listed under Known issues.
+
 ```
- s_axis ─► kt_rx_parser ──────────────────────────────────────► m_pkt (unchanged)
-               │ packet record (set, tag, samples, payload window, configuration)
-               ▼
-          kt_meta_fifo (8)
-               │ one operation per 3-cycle slot
-               ▼
-          kt_update_pipe ◄──► kt_flow_table (4 ways x 2,048 sets, 192-bit entries)
-            │    ▲    ▲
-            │    │    └── kt_flow_scanner (reset sweep, aging, flush)
-            │    └─────── kt_feature_alu + kt_recip (two 16x16 multipliers)
-            │ kt_entropy (approximate entropy, started at issue)
-            ▼
+ s_axis ─► kt_rx_parser ──────────────────────────────────────► m_pkt ──► s_pkt ─► kt_pol_join ──► m_pkt
+               │ packet record                                                        │ records, 32 deep
+               ▼                                                                      ▼
+          kt_meta_fifo (8)                                            m_vrd ──► s_vrd ─► kt_pol_rate
+               │ one operation per 3-cycle slot                                       │ class map and profile
+               ▼                                                                      ▼ snapshot, L x T
+          kt_update_pipe ◄──► kt_flow_table (4 ways x 2,048 sets)                kt_pol_pipe ◄──► kt_pol_table
+            │    ▲    ▲                                                           │  (4 ways x 4,096 sets)
+            │    │    └── kt_flow_scanner (reset sweep, aging, flush)             │  scrubber, shared pairs
+            │    └─────── kt_feature_alu + kt_recip (two 16x16 kt_mul)            ▼
+            │ kt_entropy (approximate entropy, started at issue)              kt_pol_out ──► m_pvd (128 bits)
+            ▼                                                                 kt_pol_regs (APB4)
           kt_tree (8 level stages, 2 program banks)
             ▼
           kt_verdict ──► m_vrd (64 bits)        kt_export ──► m_exp (256 bits)
           kt_regs (APB4): configuration, tree programs, commands, counters, status
+                                     kt_top                                               kt_pol_top
 ```
 
 ## Features
+
+Classifier (`kt_top`, release 1.0):
 
 - 256-bit AXI4-Stream input with TKEEP, TREADY and a 2-bit port number in
   TUSER, for 1x100G or 4x25G port mode. Backpressure on any output stalls the
@@ -40,28 +50,50 @@ exported with their statistics.
   in-flight window, set bypass and state forwarding, so back-to-back packets of
   one flow or one set see the latest state.
 - Running mean and bounded variance of packet length and inter-arrival time,
-  exact Welford up to 2^k packets (k from 8 to 12), exponential after that.
-  Means are u16.17 and variances a normalized 26-bit floating format.
+  exact Welford up to 2^k packets (k from 8 to 12), exponential after that,
+  with dithered rounding so that long flows do not drift. Means are u16.17 and
+  variances a normalized 26-bit floating format.
 - Approximate payload entropy over m = 64, 128 or 256 bits with derivative
   count n from 4 to 8, after the reference paper on low-entropy detection in
   TRNG architectures (section Low entropy detector, power weighting).
 - A 255-node decision tree in two banks that switch at a packet boundary.
-- Register header for software: `sw/kt_map_regs.h`.
+- TSCALE is decided from registered state only. First beats wait during the
+  access phase of a TSCALE write, so no APB response depends on the receive
+  stream.
+- Register header for software: `sw/kt_map_regs.h`. The ID register reads
+  0x4B540100 (version 1.0).
 
-The interface specification is `doc/interface.rst`. The microarchitecture,
-verification plan, design review and formal notes are in `doc/`.
+Policer and pacing engine (`kt_pol_top`):
+
+- 16,384 flow contexts of its own (4 ways x 4,096 sets on 24 macros of
+  2,048 x 39), keyed through an instance of the classifier's parser with the
+  engine's own key and port modes, so a flow keeps its meter debt when
+  `kt_top` forgets it.
+- Per class of the verdict: a GCRA policer (meter A), a peak policer or a
+  pacer (meter B), two-rate three-colour marking, red marked or dropped, pace
+  delay and pace-overflow drop for every delivered packet. 16 profiles written
+  through a shadow, 100 kb/s to 100 Gb/s, tolerance and horizon up to 2^30 ns.
+- One op per 3-cycle slot with a one-slot set bypass, 16 shared meter pairs
+  for full sets and packets it does not key, a scrubber that never changes an
+  outcome, and an invalidating sweep after a step of the NIC time.
+- One 128-bit extended verdict per packet, in order, within 16 cycles of its
+  verdict. Register header: `sw/kt_pol_regs.h`.
+
+The interface specification of both blocks is `doc/interface.rst` (the
+engine's part is `doc/policer.rst`). The microarchitecture, verification plan,
+design review, model and formal notes are in `doc/`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file list `rtl/kt_top.f`, the entropy table generator in `rtl/gen/` |
-| `dv/` | reference model (`dv/model`), top-level harness (`dv/top`), unit testbenches, test inputs (`dv/tests/cases`), mutants |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/kt_top.f` and `rtl/kt_pol_top.f`, the entropy table generator in `rtl/gen/` |
+| `dv/` | reference model (`dv/model`), top-level harnesses (`dv/top`, `dv/pol`), unit testbenches, test inputs (`dv/tests/cases`), mutants |
 | `formal/` | SymbiYosys proofs |
-| `model/` | Murphi model of the update pipeline |
+| `model/` | Murphi models of both update pipelines |
 | `doc/` | specification and engineering notes (reStructuredText) |
 | `syn/` | constraints and layout flow settings |
-| `sw/` | register header |
+| `sw/` | register headers |
 | `tools/` | tool commands and versions (see `tools/README.rst`) |
 
 ## Building and testing
@@ -73,25 +105,28 @@ make ci
 ```
 
 It runs `make lint` (Verible formatting, then Verilator `-Wall` and slang on
-both shipped builds), `make test` (unit testbenches, the model self-test and
-the top-level tests on the team simulator, with assertions on), `make elab`
-(the design read as synthesis reads it, refusing latches, loops and undriven
-or multiply driven nets), `make coverage` (line, branch and cover-point
-coverage with Verilator), `make formal` (SymbiYosys proofs of the update
-pipeline) and `make mutants` (the 30 deliberate one-line faults). The top-level tests install scapy into a virtual environment under
-the build folder.
+the four shipped builds, each block with its RAM on flops and on macros),
+`make test` (unit testbenches, the model self-tests and the top-level tests of
+both blocks on the team simulator, with assertions on), `make elab` (both
+blocks read as synthesis reads them, refusing latches, loops and undriven or
+multiply driven nets), `make coverage` (line, branch and cover-point coverage
+with Verilator), `make formal` (SymbiYosys proofs of both update pipelines)
+and `make mutants` (60 deliberate one-line faults, 30 in each block). The
+top-level tests install scapy into a virtual environment under the build
+folder.
 
-Other targets, outside CI: `make test-targets` (throughput and latency
-figures), `make accuracy` (statistics error), `make entropy-error`,
-`make test-pcap` (tshark and NumPy cross-checks; `.ci/run` installs tshark),
-`make model` (Murphi), `make synth`, `make pnr`, `make gate-test` and
-`make gate-reset-x`. The tool behind each step is named in
-`tools/README.rst`.
+Other targets, outside CI: `make test-targets` and `make pol-targets`
+(throughput and latency figures), `make accuracy` (statistics error),
+`make entropy-error`, `make pol-rate-accuracy` (conforming rate against a
+floating-point GCRA), `make test-pcap` (tshark and NumPy cross-checks;
+`.ci/run` installs tshark), `make model` (Murphi), `make synth`, `make pnr`,
+`make gate-test` and `make gate-reset-x`. The tool behind each step is named
+in `tools/README.rst`.
 
-## Measured results
+## Measured results: classifier, release 1.0
 
 Each figure names the make target that measured it. Targets are those of the
-requirements.
+requirements. Every figure was measured on the released RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -99,52 +134,112 @@ requirements.
 | Verdict latency from first beat, outputs ready, line rate | 64 cycles | 34 cycles max | `make test-targets` |
 | Verdict latency, bursts above line rate | 64 cycles | 37 cycles max | `make test-targets` |
 | Verdict latency right after a 3,000-cycle m_vrd stall | 64 cycles | 39 cycles max | `make test-targets` |
-| Operation capacity, back-to-back frames | 160 Mops/s | 160.0 Mpps | `make test-targets` |
+| Operation capacity, back-to-back frames | 160 Mops/s | 160 Mpps | `make test-targets` |
 | Packet capacity during a flush under overload | above 148.8 Mpps | 157.5 Mpps | `make test-targets` |
 | Mean and variance error against double precision, 4,096-packet flows, k = 8, 10, 11, 12 | 0.5 % | 0.042 % worst (8.3 % of the bound) | `make accuracy` |
-| Exported statistics against NumPy over the pcap | 0.5 % | 0.0085 % worst | `make test-pcap` |
-| Entropy estimate against the floating-point formula | 2^-8 | 94 x 2^-16 worst seen, 0.0015576 bound by analysis | `make entropy-error` |
-| Multipliers | 2 | 2 (16x16, in kt_feature_alu) | `make synth` |
+| The same over 65,536-packet flows, k = 8 and 12, sub-unit IAT means and the 6, 7, 7 flow among them | 0.5 % | 0.38 % worst (76.4 % of the bound, k = 12) | `make accuracy` |
+| Exported statistics against NumPy over the pcap | 0.5 % | 0.0075 % worst, 18 flows | `make test-pcap` |
+| Parsed 5-tuples against tshark | equal | 5,874 keyed frames, 0 mismatches | `make test-pcap` |
+| Entropy estimate against the floating-point formula | 2^-8 | 0.0015576 bound by analysis, 94 x 2^-16 worst seen | `make entropy-error` |
+| Multipliers | 2 | 2 instances of `kt_mul` (16x16, in kt_feature_alu) | `make synth` |
 | Flow state | 192 bits | 192 bits per entry, 20 macros of 2048x39 | `make synth` |
-| Setup slack at 480 MHz, slow corner, after synthesis | 0 ps or more | +54 ps (layout estimate) | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | -137.1 ps (missed, see Known issues) | `make synth` |
+| Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +5 ps | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines, 99.7 % of branches, every cover point hit | `make coverage` |
 | Mutants killed | 30 of 30 | 30 of 30 | `make mutants` |
 | Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
 | Update pipeline model: serial state, one way per flow, order, progress | no error | no error in both configurations, 1.24 million states | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +149.6 ps (WC, kt_regs), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
-| Routed unit netlists equal to RTL | equal | 9 of 9 equal | `make pnr` |
-| Synthesized netlist, top-level tests | pass | `one_flow` and `smoke` pass against the model | `make gate-test` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_tree), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
+| Routed unit netlists equal to RTL, X taken as free | equal | 9 of 9 equal | `make pnr` |
+| Synthesized netlist, top-level test | pass | `one_flow` passes against the model | `make gate-test` |
 | Netlist from X: control outputs known in and after reset | known | known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis at the ASAP7 slow corner (`make synth`) gives 84,285 um2 in all,
-of which 67,077 um2 are the 20 flow-table macros, and 25,965 flops.
+Synthesis at the ASAP7 slow corner (`make synth`) gives 84,679 um2 in all,
+of which 67,077 um2 are the 20 flow-table macros, and 26,245 flops.
+
+## Measured results: policer and pacing engine
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Stall cycles on s_vrd and s_pkt behind kt_top at 148.8 Mpps, both meters active: one flow, four flows alternating in one set, random flows, 16,384 flows in rotation | 0 | 0, 0, 0, 0 | `make pol-targets` |
+| Extended verdict after the later of its verdict's acceptance and its frame's last beat, m_pvd ready | 16 cycles | 11 cycles max | `make pol-targets` |
+| Long-run conforming rate against the configured rate, policer and pacer, 1 Mb/s to 100 Gb/s, 64 to 9,000 bytes (model against a floating-point GCRA, 56 points) | 0.5 % | 0.0975 % worst (100 Gb/s, 64 bytes) | `make pol-rate-accuracy` |
+| The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
+| Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
+| Macros | 24 of 2048x39 | 24 | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +3.1 ps and +37 ps | `make synth` |
+| RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, all 47 cover points hit | `make coverage` |
+| Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
+| Pipeline proofs at 4 sets x 2 ways | proved | meter state against a serial shadow, one way per flow, nothing lost or duplicated and progress proved unbounded by k-induction; scrub invariance checked in simulation only | `make formal` |
+| Pipeline model at 2 sets x 2 ways (4 configurations) | no error | no error, 1.4 million states in all, 4 planted faults caught | `make model` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_pol_regs), worst hold +27.9 ps (BC, kt_pol_pipe) | `make pnr` |
+| Routed unit netlists equal to RTL | equal | 6 of 6 equal | `make pnr` |
+| Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
+| Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
+
+Synthesis (`make synth`) gives 90,398 um2 for the engine, of which 80,493 um2
+are the 24 table macros, and 15,915 flops.
 
 ## Known issues
 
-- `make pnr` lays out each unit of `kt_top` alone (the design is above
-  40,000 cells), from one configuration (`syn/config.mk`) and one SDC
-  (`syn/kt_top.sdc`), with generic port budgets in place of the real
-  neighbours. The top-level glue and the paths between units are timed only
-  by `make synth`, before layout. The two-flop reset synchronizer is too small
-  for the power grid and is not laid out. DRC is the router's own count; no
-  separate DRC or LVS deck was run.
-- The equivalence check of the parser accepts any value where synthesis
-  found a constant X in the parser's reference, which points at an
-  out-of-range select in the parser RTL not yet found.
-- Before buffering and sizing, synthesis times the worst paths at -110 ps in
-  the feature ALU's multiplier stage (a 16x16 multiply alone in its stage),
-  -35 ps in the tree's level-7 node write and -14 ps in the register unit.
-  The layout estimate after repair is +54 ps, and every unit closes with
-  positive slack in `make pnr`, so these are a margin risk, not a measured
-  failure.
-- After the 4,096-packet horizon of the accuracy target, with k = 12, an IAT
-  mean below one time unit can drift up to 4.6 % from double precision,
-  because the mean increment is truncated. Within the horizon the worst error
-  is 0.042 %.
-- The entropy unit's saturation guard can never act (every table entry
-  normalizes to at most 0xFFFF), so its cover point is waived as unreachable.
-- `make model` (Murphi) runs outside CI. It took about 100 s on 8 cores and
-  may pass five minutes on a 2-core machine.
-- `s_axis_tvalid_i` reaches `pslverr_o` through combinational logic (a
-  TSCALE write is refused when a first beat is accepted in the same cycle).
-  The path meets timing with the port budgets of `syn/kt_top.sdc`.
+Classifier, release 1.0:
+
+- `make synth` misses its target of non-negative setup slack before repair:
+  -137.1 ps over 31 endpoints. The worst path is the entropy unit's window
+  mode register, which fans out to about 1,200 mask gates (605 ps of it on
+  nets of over 16 readers), and the feature ALU's DiffMul stage is at
+  -30.1 ps. Two rounds of ALU retiming (the product registered unshifted,
+  then the shared `kt_mul` multiplier with carry-select sums) brought the
+  ALU from -110 ps to between +16 and -30 ps. The best figure for the whole
+  block was +16.4 ps, on the RTL of the second round before the multiplier
+  gained its addend row and the parser its wide set output, and it varies by
+  about 150 ps with changes elsewhere in the design. The layout estimate is
+  +5 ps and every unit closes in `make pnr`, so this is a timing margin risk,
+  not a functional one.
+- `make pnr` lays out each unit alone (the design is above 40,000 cells),
+  from one configuration (`syn/config.mk`) and one SDC (`syn/kt_top.sdc`),
+  with generic port budgets in place of the real neighbours. The top-level
+  glue and the paths between units are timed only by `make synth`. The
+  two-flop reset synchronizer is too small for the power grid and is not
+  laid out. DRC is the router's own count; no separate DRC or LVS deck was
+  run.
+- The exponential phase rounds with a shared dither generator, so a flow's
+  statistics depend on the order of every update since reset (the model
+  tracks this bit for bit). The dither noise is about 1.7e-4 time units at
+  k = 12, so over 65,536 packets an IAT mean below about 0.08 time units can
+  exceed the 0.5 % bound (0.05 time units reached 1.4 to 2.5 times the bound
+  across seeds). A smaller time scale raises such means.
+- A TSCALE write holds a waiting first beat for one cycle, even when the
+  write is refused.
+- `make model` (Murphi) runs outside CI. For both blocks it took 314 s on
+  eight cores that were busy with other runs.
+
+Policer and pacing engine, not released:
+
+- The table holds 16,384 contexts. With 16,384 flows that all hold debt,
+  about a fifth find their set full and are metered together on their
+  class's shared pair, and a flow that later gets a way starts new there
+  (design review S1 and S4).
+- The pace delay counts from the packet's first-beat time on `s_pkt`, and
+  order of release is kept only among the packets of one flow that meet the
+  same pacer (S2, S3).
+- The scrubber relies on two limits of the specification: no packet waits
+  more than 2^38 ns between its first beat and its metering, and the NIC time
+  advances by at most 2^32 ns in 6.6 ms (S5). A first beat accepted in the
+  cycle of a time step or the next has an outcome that the specification
+  leaves open (S6).
+- The formal proof that a scrub never changes a later outcome is not done.
+  Without a bound it does not hold for a shadow that never scrubs (its TATs
+  wrap), and a bounded run to depth 19, the first that reaches the case, did
+  not finish in 15 minutes. The property is checked in simulation only, where
+  about 1,000 to 1,800 packets per seed meet a scrubbed context. The proof
+  of meter state against the serial shadow takes about 6.5 minutes of
+  `make formal`.
+- `make pnr` lays out the engine unit by unit (65,575 cells), and
+  `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
+  behind `kt_top`'s netlist.
+- The pol-pipe unit testbench is not in the coverage measurement (the
+  engine's coverage comes from its harness and three other unit
+  testbenches).
+- The engine's release (1.1) is pending. Its sign-off steps have been run
+  once on this RTL, as the table above shows.
