@@ -27,8 +27,8 @@ serial: read_slang --no-synthesis-define -DKT_FORMAL --top kt_pol_pipe_formal kt
 reach: read_slang --no-synthesis-define -DKT_FORMAL -DKT_POL_NO_HELPERS -DKT_POL_REACH --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
 prep -top kt_pol_pipe_formal
 flatten
-prove: chformal -assert -remove c:*result_serial c:*table_serial c:*pairs_serial c:*unscrubbed_outcome c:*h_view c:*h_op1_rec c:*h_result
-serial: chformal -assert -remove c:*unscrubbed_outcome
+prove: chformal -assert -remove c:*result_serial c:*table_serial c:*pairs_serial c:*unscrubbed_outcome c:*h_view c:*h_op1_rec c:*h_result c:*scrub_limit c:*scrubbed_idle c:*h_ghost_*
+serial: chformal -assert -remove c:*unscrubbed_outcome c:*scrub_limit c:*scrubbed_idle c:*h_ghost_*
 reach_hit: chformal -assert -remove t:$check c:*reach_hit_bypassed %d
 reach_shared: chformal -assert -remove t:$check c:*reach_shared_full %d
 reach_scrub: chformal -assert -remove t:$check c:*reach_scrub_way %d

@@ -398,11 +398,13 @@ module kt_pol_pipe_formal
   // table and the shared pairs outside the sweep.
   logic     [Sets-1:0][Ways-1:0] way_ok;
   logic     [KP_CLASSES-1:0]     pair_ok;
+  stage_t                        at_push;
   logic                          push_due;
   kp_pvd_t                       out_seen;
   kp_entry_t [KP_CLASSES-1:0]    dut_pairs;
 
-  assign push_due = stage_q[PushStage].pkt;
+  assign at_push  = stage_q[PushStage];
+  assign push_due = at_push.pkt;
   assign out_seen = out_pvd;
 
   for (genvar s = 0; s < Sets; s++) begin : g_way_ok
@@ -458,6 +460,117 @@ module kt_pol_pipe_formal
   assign out_outcome = '{shared: out_pvd.shared, result: out_pvd.result, delay: out_pvd.delay};
 
   `KT_ASSERT_ALWAYS(unscrubbed_outcome, !at_meter.pkt || sh_out == ns_out)
+
+  // Local form. A context the design invalidates outside the sweep was
+  // removed by the scrub at c5, with both TATs at or below its limit. Ghost
+  // copies of the removed TATs then stay idle for every later packet that
+  // looks at the context, until the context is valid again.
+  localparam int unsigned KeepLog2 = KP_TAT_W - 2;  // ghost kept while within 2^44 of t_ref
+
+  typedef struct packed {
+    logic live_a;
+    logic live_b;
+    tat_t tat_a;
+    tat_t tat_b;
+  } ghost_t;
+
+  ghost_t    [Sets-1:0][Ways-1:0] ghost_way_q;
+  ghost_t    [Pairs-1:0]          ghost_pair_q;
+  kp_entry_t [Pairs-1:0]          pair_before_q;
+  logic      [Sets-1:0][Ways-1:0] way_drop;
+  logic      [Pairs-1:0]          pair_drop;
+  logic                           drop_ok;
+  logic                           ghosts_idle;
+
+  // A removed TAT is followed only while it lies less than 2^44 below the
+  // limit, and dropped once t_ref is 2^44 past it. Farther apart, the 46-bit
+  // difference can no longer order the two.
+  function automatic logic kept(tat_t tat, tat_t base);
+    return d(tat, base) > -(diff_t'(1) <<< KeepLog2);
+  endfunction
+
+  function automatic ghost_t removed(kp_entry_t e, tat_t limit);
+    ghost_t g;
+    g.live_a = kept(e.tat_a, limit);
+    g.live_b = kept(e.tat_b, limit);
+    g.tat_a  = e.tat_a;
+    g.tat_b  = e.tat_b;
+    return g;
+  endfunction
+
+  function automatic ghost_t aged(ghost_t g);
+    g.live_a = g.live_a && kept(g.tat_a, floor_q);
+    g.live_b = g.live_b && kept(g.tat_b, floor_q);
+    return g;
+  endfunction
+
+  function automatic logic ghost_idle(ghost_t g, tat_t now);
+    return (!g.live_a || !above(g.tat_a, now)) && (!g.live_b || !above(g.tat_b, now));
+  endfunction
+
+  always_comb begin
+    drop_ok = 1'b1;
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        way_drop[s][w] = !sweep && ram[s][w].valid && !ram_next[s][w].valid;
+        if (way_drop[s][w] && !(at_push.scrub && idle(ram[s][w], at_push.limit))) begin
+          drop_ok = 1'b0;
+        end
+      end
+    end
+    for (int p = 0; p < Pairs; p++) begin
+      pair_drop[p] = !sweep && pair_before_q[p].valid && !dut_pairs[p].valid;
+      if (pair_drop[p] && !(at_push.scrub && idle(pair_before_q[p], at_push.limit))) begin
+        drop_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    ghosts_idle = 1'b1;
+    if (at_push.pkt && metered(at_push.op)) begin
+      ghosts_idle = ghost_idle(ghost_pair_q[pair_of(at_push.op)], at_push.op.rec.now);
+      for (int w = 0; w < Ways; w++) begin
+        ghosts_idle = ghosts_idle && ghost_idle(ghost_way_q[at_push.op.rec.set[SetW-1:0]][w],
+                                                at_push.op.rec.now);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_way_q  <= '0;
+      ghost_pair_q <= '0;
+    end else begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (sweep || ram_next[s][w].valid) begin
+            ghost_way_q[s][w] <= '0;
+          end else if (way_drop[s][w]) begin
+            ghost_way_q[s][w] <= removed(ram[s][w], at_push.limit);
+          end else begin
+            ghost_way_q[s][w] <= aged(ghost_way_q[s][w]);
+          end
+        end
+      end
+      for (int p = 0; p < Pairs; p++) begin
+        if (sweep || dut_pairs[p].valid) begin
+          ghost_pair_q[p] <= '0;
+        end else if (pair_drop[p]) begin
+          ghost_pair_q[p] <= removed(pair_before_q[p], at_push.limit);
+        end else begin
+          ghost_pair_q[p] <= aged(ghost_pair_q[p]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pair_before_q <= dut_pairs[Pairs-1:0];
+  end
+
+  `KT_ASSERT_ALWAYS(scrub_limit, drop_ok)
+  `KT_ASSERT_ALWAYS(scrubbed_idle, ghosts_idle)
 
   // ---------------------------------------------------------------------------
   // PROPERTY 4: NOTHING LOST OR DUPLICATED
@@ -555,7 +668,6 @@ module kt_pol_pipe_formal
   `KT_ASSERT_ALWAYS(h_wait, wait_q <= 3'd2 || dut.run_q == '0)
 
   // Record of the op at c4 and c5, against the serial choice
-  stage_t   at_push;
   choice_t  sh_choice_q;
   logic     rec_ok;
   logic     res_ok;
@@ -566,7 +678,6 @@ module kt_pol_pipe_formal
     sh_choice_q <= sh_choice;
   end
 
-  assign at_push = stage_q[PushStage];
   assign sh_ctx_q = sh_choice_q.use_pair ? shp_q[pair_of(at_push.op)]
                                          : sh_q[at_push.op.rec.set[SetW-1:0]][sh_choice_q.way];
 
@@ -662,6 +773,71 @@ module kt_pol_pipe_formal
   `KT_ASSERT_ALWAYS(h_op1_kind, phase_q != 2'd1 || op_kind_ok)
   `KT_ASSERT_ALWAYS(h_op1_rec, phase_q != 2'd1 || rec_ok)
   `KT_ASSERT_ALWAYS(h_result, phase_q != 2'd2 || res_ok)
+
+  // Removed TATs at or below the floor, and not far below it
+  function automatic logic ghost_near(logic live, tat_t tat);
+    return !live || (d(tat, floor_q) <= 0
+                     && d(tat, floor_q) > -((diff_t'(1) <<< KeepLog2) + (diff_t'(1) <<< 41)));
+  endfunction
+
+  for (genvar s = 0; s < Sets; s++) begin : g_h_ghost
+    for (genvar w = 0; w < Ways; w++) begin : g_w
+      `KT_ASSERT_ALWAYS(h_ghost_way, sweep || (ghost_near(ghost_way_q[s][w].live_a,
+                                                          ghost_way_q[s][w].tat_a)
+                                                && ghost_near(ghost_way_q[s][w].live_b,
+                                                              ghost_way_q[s][w].tat_b)))
+    end
+  end
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_h_ghost_pair
+    `KT_ASSERT_ALWAYS(h_ghost_pair, sweep || (ghost_near(ghost_pair_q[p].live_a, ghost_pair_q[p].tat_a)
+                                               && ghost_near(ghost_pair_q[p].live_b,
+                                                             ghost_pair_q[p].tat_b)))
+  end
+
+  // A scrub's limit is at or below the floor and the time of every younger
+  // packet, and removed TATs are at or below the time of every packet in flight
+  function automatic logic below(tat_t x, tat_t y, int unsigned log2);
+    return d(x, y) <= 0 && d(x, y) > -(diff_t'(1) <<< log2);
+  endfunction
+
+  logic flight_ok;
+
+  always_comb begin
+    flight_ok = 1'b1;
+    for (int j = 0; j < Stages; j++) begin
+      if (stage_q[j].scrub) begin
+        flight_ok = flight_ok && below(stage_q[j].limit, floor_q, 41);
+        for (int k = 0; k < j; k++) begin
+          if (stage_q[k].pkt) begin
+            flight_ok = flight_ok && below(stage_q[j].limit, stage_q[k].op.rec.now, 41);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < Stages; k++) begin
+      if (stage_q[k].pkt) begin
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < Ways; w++) begin
+            flight_ok = flight_ok
+                        && (!ghost_way_q[s][w].live_a
+                            || below(ghost_way_q[s][w].tat_a, stage_q[k].op.rec.now, KeepLog2 + 1))
+                        && (!ghost_way_q[s][w].live_b
+                            || below(ghost_way_q[s][w].tat_b, stage_q[k].op.rec.now, KeepLog2 + 1));
+          end
+        end
+        for (int p = 0; p < Pairs; p++) begin
+          flight_ok = flight_ok
+                      && (!ghost_pair_q[p].live_a
+                          || below(ghost_pair_q[p].tat_a, stage_q[k].op.rec.now, KeepLog2 + 1))
+                      && (!ghost_pair_q[p].live_b
+                          || below(ghost_pair_q[p].tat_b, stage_q[k].op.rec.now, KeepLog2 + 1));
+        end
+      end
+    end
+  end
+
+  `KT_ASSERT_ALWAYS(h_ghost_flight, sweep || flight_ok)
 
   // Reset sweep
   `KT_ASSERT_ALWAYS(h_sweep_start, sweep || dut.sweep_q == '0)

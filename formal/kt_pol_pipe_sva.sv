@@ -29,6 +29,9 @@ module kt_pol_pipe_sva
   input kp_pvd_t             serial_pvd_i,
   input logic [OutcomeW-1:0] outcome_i,
   input logic [OutcomeW-1:0] unscrubbed_i,
+  input logic                scrub_drop_i,
+  input logic                drop_ok_i,
+  input logic                ghosts_idle_i,
 
   // Table and shared pairs against the serial shadow
   input logic table_ok_i,
@@ -54,6 +57,8 @@ module kt_pol_pipe_sva
   // SCRUBBING IS INVISIBLE
   // ---------------------------------------------------------------------------
   `KT_ASSERT(unscrubbed_outcome, push_i |-> outcome_i == unscrubbed_i)
+  `KT_ASSERT(scrub_limit, scrub_drop_i |-> drop_ok_i)
+  `KT_ASSERT(scrubbed_idle, push_i |-> ghosts_idle_i)
 
   // ---------------------------------------------------------------------------
   // NOTHING LOST OR DUPLICATED
@@ -100,6 +105,9 @@ bind kt_pol_pipe_formal kt_pol_pipe_sva #(
   .serial_pvd_i (exp_pvd_q),
   .outcome_i    (out_outcome),
   .unscrubbed_i (ns_out_q),
+  .scrub_drop_i (|way_drop || |pair_drop),
+  .drop_ok_i    (drop_ok),
+  .ghosts_idle_i(ghosts_idle),
   .table_ok_i   (&way_ok),
   .pairs_ok_i   (&pair_ok),
   .ram_dup_i    (ram_dup)
