@@ -282,8 +282,8 @@ four sets and two ways, with ``kt_pol_table`` at that size and the flop model
 of the RAM wrapper behind it (both built with ``Sets = 4`` and ``Ways = 2``).
 TATs, packet times, increments and tolerances keep their full widths.
 Properties 1, 2, 4 and 5 below are proved unbounded by k-induction. Property 3
-is checked in simulation only. ``make formal`` also runs every task of
-``formal/kt_pol_pipe.sby`` and fails on a failed, undecided or broken task. ``make test-formal-sva`` and
+and a local form of it are checked in simulation only. ``make formal`` also
+runs every task of ``formal/kt_pol_pipe.sby`` and fails on a failed, undecided or broken task. ``make test-formal-sva`` and
 ``make test-formal-sva-vl`` run the engine's properties in the simulator as
 well.
 
@@ -361,10 +361,14 @@ in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
      - No tag is valid in two ways of a set in the table, and no lookup sees
        two hits.
    * - 3
-     - ``unscrubbed_outcome``
+     - ``unscrubbed_outcome``, ``scrub_limit``, ``scrubbed_idle``
      - The serial shadow and the unscrubbed shadow give every packet the same
        colour, drop, cause, delay and shared flag. In simulation the design's
-       own results are also compared with the unscrubbed shadow.
+       own results are also compared with the unscrubbed shadow. In the local
+       form, every context the design invalidates outside the sweep is
+       removed by the scrub visit at c5, with both TATs at or below that
+       visit's ``t_ref`` minus the largest tolerance, and stays idle for every
+       later packet that looks at it.
    * - 4
      - ``push_once``, ``push_seq``, ``reserve_at_issue``, ``issue_in_slot``
      - Ops issue only in phase 0 outside a sweep. Exactly one result is pushed
@@ -419,15 +423,52 @@ time goes into that one step, where the solver shows that the design's
 lookup and meter give the serial result from a set view that matches the
 shadow. Depth 10 closes as well but takes 7 minutes.
 
-Property 3 is not proved. Without a bound it does not hold, because a shadow
-that never scrubs sees its old TATs wrap after 2^39 ns. Bounded from reset,
-the first packet that meets a scrubbed context appears at step 18 (see
+Property 3 is not proved as stated. Without a bound it does not hold, because
+a shadow that never scrubs sees its old TATs wrap after 2^39 ns. Bounded from
+reset, the first packet that meets a scrubbed context appears at step 18 (see
 ``reach_scrub_met``), so a useful depth is at least 19. Bitwuzla checked
 depth 18 in 3.5 minutes, but a run to depth 19 was stopped after 15 minutes
 on its last step (Yices after 5 minutes on step 16), and a harness of the
-rules alone, one op per cycle, spent more than 3 minutes on its fourth step. The property is therefore left out of ``make
-formal`` and checked in simulation only. Property 1 still shows that every
-scrub follows its rule.
+rules alone, one op per cycle, spent more than 3 minutes on its fourth step.
+``unscrubbed_outcome`` is therefore left out of ``make formal`` and checked in
+simulation only. Property 1 still shows that every scrub follows its rule.
+
+We also state a local form of the property. When the design
+clears the valid bit of a way (a table write) or of a shared pair outside the
+sweep, ``scrub_limit`` requires a scrub visit at c5 and both removed TATs at or below
+the visit's ``t_ref`` minus the largest tolerance. The harness keeps a ghost
+copy of the removed TATs per way and per shared pair, cleared when the
+context becomes valid again or the sweep starts. ``scrubbed_idle`` requires
+that at the c5 of every later metered packet, each ghost TAT of its set and
+of its shared pair is at or below the packet's ``now`` (d(TAT, now) <= 0). A
+ghost TAT is followed only while it lies less than 2^44 TAT units (2^38 ns)
+below the visit's limit, and is dropped once the floor of the time rule is
+2^44 units past it. Beyond that the 46-bit difference can no longer order the
+two, and because the time rule never lets ``t_ref`` fall, the TAT stays
+below every later ``now`` anyway.
+
+The local form would give property 3 through the rules, by an argument that
+is written here and not machine-checked. Steps 1 to 6 of Metering in the
+specification give the same colour, drop, cause, delay and new TATs for a
+context whose TATs are at or below ``now`` as for a new context, whose TATs
+start at ``now``. A packet of the removed flow therefore gets the same
+outcome from a new way as from a hit on the kept one. The way choice falls
+back to the shared pair only when no way of the set is invalid or idle, so
+counting a removed way as invalid or as idle makes no difference there, and
+only decides where a new context is placed. Property 1 then ties the
+design's results to the serial shadow, which applies the scrub visits in
+issue order. The argument holds in unwrapped time, which is why the ghosts
+are dropped as described.
+
+The local form is not proved yet. ``h_ghost_way``, ``h_ghost_pair`` and
+``h_ghost_flight`` hold the ghosts and the limits of scrubs in flight at or
+below the floor and the time of every packet in flight. With them and the
+lemmas of ``prove``, the base case of k-induction passes to depth 10, which
+is too short to reach an invalidation (step 15 in ``reach_scrub``). The
+induction step did not finish: Bitwuzla at depths 7 and 10 ran for more than
+8 minutes and Yices at depth 7 for more than 4 minutes. The step needs the design's scrub decision against the RAM contents, which in
+``serial`` is where most of the time goes. All five assertions run in
+simulation, where they pass.
 
 Inductive strengthening
 -----------------------
@@ -481,10 +522,17 @@ fails on ``one_way_per_flow``. With the TAT bypass removed, the simulator
 (seed 1) fails ``result_serial``, ``table_serial``, ``pairs_serial`` and
 ``unscrubbed_outcome``.
 
+Two more faults, in the scrub limit of the pipe, were run as BMC to depth 22
+without the ``h_*`` lemmas, keeping one assertion. With the limit taken as
+``t_ref`` instead of ``t_ref`` minus the largest tolerance, ``scrub_limit``
+fails at step 16. With the limit 2^40 TAT units above ``t_ref``, so that a
+scrub can remove a context that is still busy, ``scrubbed_idle`` fails at
+step 19.
+
 What is not proved
 ------------------
 
-* Property 3 (above).
+* Property 3 and its local form (above).
 * Other sizes, classes above 3 and tags above two bits.
 * The rate, join, output and register units, which are reduced to the rules
   of the environment. ``join_empty_i`` is free, so the drain of a time step is
