@@ -231,10 +231,12 @@ Policer and pacing engine, not released:
 - The formal proof that a scrub never changes a later outcome is not done.
   Without a bound it does not hold for a shadow that never scrubs (its TATs
   wrap), and a bounded run to depth 19, the first that reaches the case, did
-  not finish in 15 minutes. The property is checked in simulation only, where
-  about 1,000 to 1,800 packets per seed meet a scrubbed context. The proof
-  of meter state against the serial shadow takes about 6.5 minutes of
-  `make formal`.
+  not finish in 15 minutes. A local form (every context a scrub removes is
+  idle for every later packet of its set) is checked in simulation, but its
+  induction step did not finish either. So the property is checked in
+  simulation only, where about 1,000 to 1,800 packets per seed meet a
+  scrubbed context. The proof of meter state against the serial shadow takes
+  about 6.5 minutes of `make formal`.
 - `make pnr` lays out the engine unit by unit (65,575 cells), and
   `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
   behind `kt_top`'s netlist.
