@@ -56,7 +56,8 @@ def cell_usage(text):
         total = need(r"^\s*(\d+)\s+([\d.]+) cells$", body, f"cell total of {name}", re.M)
         types = {}
         for count, area, cell in re.findall(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$", body, re.M):
-            types[cell] = (int(count), float(area))
+            if cell != "cells":
+                types[cell] = (int(count), float(area))
         subs = {m: int(c) for c, m in re.findall(r"^\s*(\d+)\s+-\s+(\S+)$", body, re.M)
                 if m not in ("ports", "port", "submodules")}
         modules[name] = {
@@ -193,7 +194,7 @@ def multipliers_of(reference, findings):
 
 
 # ---------------------------------------------------------------------------
-# POLICER ENGINE
+# REPORTS
 # ---------------------------------------------------------------------------
 ENGINE_TOP = "kt_pol_top"
 ENGINE_MACROS_EXPECTED = 24
@@ -237,6 +238,27 @@ REPORT_LINES = {
         r"\s+-[\d.]+\s+slack \(violated\)",
         r"no path is found",
     ],
+    "removed.txt": [
+        r"# .*",
+        r"[^#\t]\S*\t\S+\t.+",
+    ],
+    "estimate.txt": [
+        r"Module \S+: period [\d.]+, of which the aim leaves [\d.]+ unused",
+        r"Figures \(ps, fF\): .+",
+        r"Times count from the edge at the registers\. .+",
+        r"Path from \S+ to \S+: starts at [-\d.]+, arrives at [-\d.]+, is needed at [-\d.]+, "
+        r"slack -?[\d.]+",
+        r"\s+arrival\s+load\s+slew\s+pins\s+cell",
+        r"\s+[-\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+ \(.+\)",
+        r"Operators that were built whole, as planned before mapping "
+        r"\(area, time of inputs, time of outputs\):",
+        r"\s+[\d.]+\s+[-\d.]+\s+[-\d.]+\s+\d+ bits, .+",
+    ],
+    "reference.found": [
+        r"(wire|memory|module|box) \S+",
+        r"(file|x|z|undriven|init|latch|async|full_case|parallel_case|case_equality|timing|checks"
+        r"|library|warning) .+",
+    ],
 }
 
 
@@ -250,41 +272,81 @@ def read_strict(path):
     return text
 
 
-def engine_figures(out):
-    """Figures of the engine's flat build and its units build."""
+def planned_products(path):
+    """Operators that synthesis planned as products, from the estimate.
+
+    An operator line that names a product in another form than A x B stops
+    the summary, so a product is never counted as some other operator.
+    """
+    text = read_strict(path)
+    head, found, operators = text.partition("Operators that were built whole")
+    if not found:
+        raise Missing(f"no list of operators in {path}")
+    operator = r"^\s+[\d.]+\s+[-\d.]+\s+[-\d.]+\s+\d+ bits, (.+)$"
+    if re.search(operator, head, re.M):
+        raise Missing(f"an operator line of {path} stands before the list")
+    planned = []
+    for kind in re.findall(operator, operators, re.M):
+        if "product" in kind:
+            match = re.match(r"product (\d+) x (\d+), ", kind)
+            if not match:
+                raise Missing(f"unparsed product in {path}: {kind!r}")
+            planned.append(match.groups())
+    return planned
+
+
+def block_figures(out, top):
+    """Figures of one block's flat build and its units build."""
     log = read(out / "synth.log")
     note = need(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
                 r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", log,
                 f"FLOW-040 note in {out / 'synth.log'}")
     results = read_strict(out / "results.txt")
     figures = {
+        "name": top,
+        "period": int(note.group(4)),
         "estimate": int(note.group(6)) * (1 if note.group(5) == "met with" else -1),
-        "wns": float(need(r"^worst slack (\S+)$", results, "worst slack of the engine",
+        "wns": float(need(r"^worst slack (\S+)$", results, f"worst slack of {top}",
                           re.M).group(1)),
-        "cells": int(need(r"^cells (\d+)$", results, "cell count of the engine", re.M).group(1)),
-        "registers": int(need(r"^registers (\d+)$", results, "register count of the engine",
+        "tns": float(need(r"^total negative slack (\S+)$", results,
+                          f"total negative slack of {top}", re.M).group(1)),
+        "cells": int(need(r"^cells (\d+)$", results, f"cell count of {top}", re.M).group(1)),
+        "registers": int(need(r"^registers (\d+)$", results, f"register count of {top}",
                               re.M).group(1)),
-        "area": float(need(r"^area (\S+)$", results, "area of the engine", re.M).group(1)),
+        "area": float(need(r"^area (\S+)$", results, f"area of {top}", re.M).group(1)),
     }
 
     # Cells
     flat = cell_usage(read_strict(out / "cells.txt"))
-    if ENGINE_TOP not in flat:
-        raise Missing(f"no cell usage of {ENGINE_TOP}")
-    types = flat[ENGINE_TOP]["types"]
+    if top not in flat:
+        raise Missing(f"no cell usage of {top}")
+    types = flat[top]["types"]
     figures["macros"], figures["macro_area"] = types.get(MACRO, (0, 0.0))
     figures["flops"] = flops_of(types)
     figures["latches"] = latches_of(types)
-    if flat[ENGINE_TOP]["cells"] != figures["cells"]:
-        raise Missing("cell counts of the engine's results.txt and cells.txt disagree")
+    if flat[top]["cells"] != figures["cells"]:
+        raise Missing(f"cell counts of {top}'s results.txt and cells.txt disagree")
     if figures["flops"] + figures["latches"] != figures["registers"]:
-        raise Missing("flops and latches of the engine do not add up to its registers")
+        raise Missing(f"flops and latches of {top} do not add up to its registers")
 
-    # Products: operators and instances of the shared multiplier
+    # Register bits that synthesis dropped, by unit and reason
+    removed = read_strict(out / "removed.txt")
+    need(r"^# source\tclass\twhy$", removed, f"head of {top}'s removed.txt", re.M)
+    dropped = defaultdict(lambda: defaultdict(int))
+    for source, kind, why in re.findall(r"^([^#\t]\S*)\t(\S+)\t(.*)$", removed, re.M):
+        if kind != "kept":
+            dropped[unit_of(source)][why] += 1
+    figures["dropped"] = dropped
+
+    # Products: operators, and instances of the shared multiplier, whose
+    # rows the reference keeps as sums
     reference = read(out / "reference.json")
     figures["products"] = products_of(reference)
-    figures["mul_instances"] = multipliers_of(reference, read(out / "reference.found"))
-    figures["planned"] = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
+    figures["mul_instances"] = multipliers_of(reference, read_strict(out / "reference.found"))
+    if not figures["products"] and not figures["mul_instances"]:
+        raise Missing(f"no multiplier found in {top}, neither a product of two variables nor "
+                      f"an instance of {MUL_MODULE}")
+    figures["planned"] = planned_products(out / "estimate.txt")
 
     # Timing
     figures["failing"] = [
@@ -292,39 +354,51 @@ def engine_figures(out):
         for m in re.finditer(r"^Endpoint (\S+), slack (\S+), from (\S+)$",
                              read_strict(out / "failing.txt"), re.M)
     ]
+    # Slacks are printed to 0.1 fs, so the sum may drift from the total by
+    # up to 0.05 fs an endpoint
+    failing_sum = sum(slack for _, slack, _ in figures["failing"])
+    if abs(failing_sum - figures["tns"]) > 0.01 + 0.0001 * len(figures["failing"]):
+        raise Missing(f"failing endpoints of {top} add up to {failing_sum:.4f} ps, not to its "
+                      f"total negative slack: a report is cut")
+    worst_failing = min((slack for _, slack, _ in figures["failing"]), default=figures["wns"])
+    if abs(worst_failing - figures["wns"]) > 0.01:
+        raise Missing(f"worst failing endpoint of {top} is not its worst slack")
     group_paths = read_strict(out / "group_paths.txt")
     figures["paths"] = paths_of(group_paths)
     if len(figures["paths"]) != len(re.findall(r"^Endpoint ", group_paths, re.M)):
-        raise Missing("a path of the engine's group_paths.txt has no start point")
+        raise Missing(f"a path of {top}'s group_paths.txt has no start point")
     if any(path["cells"] < 1 for path in figures["paths"]):
-        raise Missing("a path of the engine's group_paths.txt has no cell")
+        raise Missing(f"a path of {top}'s group_paths.txt has no cell")
     unit_slack = {}
     for unit, body in re.findall(r"^Unit (\S+)\n(.*?)(?=^Unit |\Z)",
                                  read_strict(out / "unit_slack.txt"), re.M | re.S):
         ends = re.findall(r"^Endpoint (\S+), slack (\S+), from (\S+)$", body, re.M)
         if not ends:
-            raise Missing(f"no endpoint of {unit} in the engine's unit_slack.txt")
+            raise Missing(f"no endpoint of {unit} in {top}'s unit_slack.txt")
         unit_slack[unit] = [(float(slack), start, end) for end, slack, start in ends]
     if not unit_slack or abs(min(v[0][0] for v in unit_slack.values()) - figures["wns"]) > 0.01:
-        raise Missing("worst slack per unit of the engine does not match its worst slack")
+        raise Missing(f"worst slack per unit of {top} does not match its worst slack")
     wns = figures["wns"]
     if (wns < 0) != bool(figures["failing"]) or (wns < 0) != bool(figures["paths"]):
-        raise Missing("failing endpoints and worst slack of the engine disagree")
+        raise Missing(f"failing endpoints and worst slack of {top} disagree: a report is cut")
     figures["unit_slack"] = unit_slack
 
     # Units
     units = cell_usage(read_strict(out / "units" / "cells.txt"))
-    if ENGINE_TOP not in units:
-        raise Missing(f"no cell usage of {ENGINE_TOP} in the units build")
-    instances = top_instances(read(out / "units" / f"{ENGINE_TOP}.v"), units, ENGINE_TOP)
+    if top not in units:
+        raise Missing(f"no cell usage of {top} in the units build")
+    instances = top_instances(read(out / "units" / f"{top}.v"), units, top)
     if not instances:
-        raise Missing("no unit instance in the engine's units netlist")
+        raise Missing(f"no unit instance in {top}'s units netlist")
     memo = {}
+    figures["instances"] = instances
     figures["unit_rows"] = [(name, module, rollup(units, module, memo))
                             for name, module in sorted(instances.items())]
-    figures["whole"] = rollup(units, ENGINE_TOP, memo)
+    figures["whole"] = rollup(units, top, memo)
     figures["unit_area"] = float(need(r"^area (\S+)$", read_strict(out / "units" / "results.txt"),
-                                      "area of the engine's units build", re.M).group(1))
+                                      f"area of {top}'s units build", re.M).group(1))
+    figures["multipliers"] = len(figures["products"]) + len(figures["mul_instances"])
+    figures["failing_count"] = len(figures["failing"])
     return figures
 
 
@@ -342,8 +416,6 @@ def engine_lines(engine, top):
         ("worst setup slack, layout estimate, ps", "estimate", "{:+d}"),
         ("endpoints below 0 ps before repair", "failing_count", "{}"),
     ]
-    engine = dict(engine, multipliers=len(engine["products"]) + len(engine["mul_instances"]),
-                  failing_count=len(engine["failing"]))
     for label, key, form in rows:
         lines.append(f"  {label:<40} {form.format(top[key]):>12} {form.format(engine[key]):>12}")
     lines.append("  multipliers in the engine: " + (", ".join(
@@ -404,7 +476,6 @@ def main():
     parser.add_argument("--top", default="kt_top")
     parser.add_argument("--engine", type=Path, help=f"folder of the {ENGINE_TOP} builds")
     args = parser.parse_args()
-    out = args.folder
     lines = []
     failed = []
     checks = []
@@ -419,110 +490,41 @@ def main():
             failed.append(text)
 
     try:
-        # Timing
-        log = read(out / "synth.log")
-        note = need(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-                    r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", log,
-                    "FLOW-040 note in synth.log")
-        estimate_slack = int(note.group(6)) * (1 if note.group(5) == "met with" else -1)
-        period = int(note.group(4))
-        results = read(out / "results.txt")
-        wns = float(need(r"^worst slack (\S+)$", results, "worst slack", re.M).group(1))
-        tns = float(need(r"^total negative slack (\S+)$", results, "total negative slack",
-                         re.M).group(1))
-        cells = int(need(r"^cells (\d+)$", results, "cell count", re.M).group(1))
-        registers = int(need(r"^registers (\d+)$", results, "register count", re.M).group(1))
-        area = float(need(r"^area (\S+)$", results, "area", re.M).group(1))
-        failing = [
-            (m.group(1), float(m.group(2)), m.group(3))
-            for m in re.finditer(r"^Endpoint (\S+), slack (\S+), from (\S+)$",
-                                 read(out / "failing.txt"), re.M)
-        ]
-        paths = paths_of(read(out / "group_paths.txt"))
-        unit_slack = {}
-        for unit, body in re.findall(r"^Unit (\S+)\n(.*?)(?=^Unit |\Z)", read(out / "unit_slack.txt"),
-                                     re.M | re.S):
-            worst = re.search(r"^Endpoint (\S+), slack (\S+), from (\S+)$", body, re.M)
-            if not worst:
-                raise Missing(f"no endpoint of {unit} in unit_slack.txt")
-            unit_slack[unit] = (float(worst.group(2)), worst.group(3), worst.group(1))
-        if not unit_slack or abs(min(v[0] for v in unit_slack.values()) - wns) > 0.01:
-            raise Missing("worst slack per unit does not match the worst slack")
-        if (wns < 0) != bool(failing) or (wns < 0) != bool(paths):
-            raise Missing("failing endpoints and worst slack disagree: a report is cut")
-
-        # Cells of the flat netlist
-        flat = cell_usage(read(out / "cells.txt"))
-        if args.top not in flat:
-            raise Missing(f"no cell usage of {args.top}")
-        top_types = flat[args.top]["types"]
-        macros, macro_area = top_types.get(MACRO, (0, 0.0))
-        flops = flops_of(top_types)
-        latches = latches_of(top_types)
-
-        # Register bits that synthesis dropped, by unit and reason
-        dropped = defaultdict(lambda: defaultdict(int))
-        removed = read(out / "removed.txt")
-        need(r"^# source\tclass\twhy$", removed, "head of removed.txt", re.M)
-        for source, kind, why in re.findall(r"^([^#\t]\S*)\t(\S+)\t(.*)$", removed, re.M):
-            if kind != "kept":
-                dropped[unit_of(source)][why] += 1
-
-        # Products: operators, and instances of the shared multiplier, whose
-        # rows the reference keeps as sums
-        reference = read(out / "reference.json")
-        products = products_of(reference)
-        planned = re.findall(r"product (\d+) x (\d+)", read(out / "estimate.txt"))
-
-        # Units
-        units = cell_usage(read(out / "units" / "cells.txt"))
-        if args.top not in units:
-            raise Missing(f"no cell usage of {args.top} in the units build")
-        instances = top_instances(read(out / "units" / f"{args.top}.v"), units, args.top)
-        if not instances:
-            raise Missing("no unit instance in the units netlist")
-        multipliers = multipliers_of(reference, read(out / "reference.found"))
-        if not products and not multipliers:
-            raise Missing(f"no multiplier found, neither a product of two variables nor "
-                          f"an instance of {MUL_MODULE}")
-        memo = {}
-        unit_rows = [(name, module, rollup(units, module, memo))
-                     for name, module in sorted(instances.items())]
-        whole = rollup(units, args.top, memo)
-        unit_results = read(out / "units" / "results.txt")
-        unit_area = float(need(r"^area (\S+)$", unit_results, "area of the units build",
-                               re.M).group(1))
-        engine = engine_figures(args.engine) if args.engine else None
+        top = block_figures(args.folder, args.top)
+        engine = block_figures(args.engine, ENGINE_TOP) if args.engine else None
     except (Missing, json.JSONDecodeError, KeyError) as error:
         print(f"synth summary: report missing or unreadable: {error}", file=sys.stderr)
         return 1
 
-    say(f"Synthesis of {args.top} at the slow corner (ASAP7 RVT SS), clock {period} ps")
+    name = args.top
+    say(f"Synthesis of {name} at the slow corner (ASAP7 RVT SS), clock {top['period']} ps")
     say()
     say("TIMING")
-    say(f"  worst setup slack, estimate of the layout (FLOW-040): {estimate_slack:+d} ps")
-    say(f"  worst setup slack before repair, ideal clock:         {wns:+.1f} ps")
-    say(f"  total negative slack before repair:                   {tns:.1f} ps")
-    say(f"  endpoints below 0 ps before repair:                   {len(failing)}")
+    say(f"  worst setup slack, estimate of the layout (FLOW-040): {top['estimate']:+d} ps")
+    say(f"  worst setup slack before repair, ideal clock:         {top['wns']:+.1f} ps")
+    say(f"  total negative slack before repair:                   {top['tns']:.1f} ps")
+    say(f"  endpoints below 0 ps before repair:                   {top['failing_count']}")
     say()
     say("AREA AND CELLS")
-    say(f"  cells:       {cells}")
+    area, macro_area = top["area"], top["macro_area"]
+    say(f"  cells:       {top['cells']}")
     say(f"  area:        {area:.1f} um2 ({area - macro_area:.1f} in standard cells, "
         f"{macro_area:.1f} in macros)")
-    say(f"  flops:       {flops} (registers {registers}, latches {latches})")
-    say(f"  macros:      {macros} x {MACRO}")
+    say(f"  flops:       {top['flops']} (registers {top['registers']}, latches {top['latches']})")
+    say(f"  macros:      {top['macros']} x {MACRO}")
     say()
-    say(f"MULTIPLIERS: {len(products) + len(multipliers)}")
-    for product in products:
+    say(f"MULTIPLIERS: {top['multipliers']}")
+    for product in top["products"]:
         say(f"  {product['a']} x {product['b']} -> {product['y']} bits in {product['scope']}, "
             f"operator")
-    for multiplier in multipliers:
+    for multiplier in top["mul_instances"]:
         say(f"  {multiplier['y']} bits in {multiplier['scope']}, {MUL_MODULE} "
             f"{multiplier['instance']}")
-    say(f"  {len(planned)} operators built as products: "
-        + ", ".join(f"{a} x {b}" for a, b in planned))
+    say(f"  {len(top['planned'])} operators built as products: "
+        + ", ".join(f"{a} x {b}" for a, b in top["planned"]))
     say()
     say("REGISTER BITS OF THE RTL WITHOUT A FLOP, PER UNIT")
+    dropped = top["dropped"]
     for unit in sorted(dropped):
         say(f"  {unit:<16} " + ", ".join(f"{count} {why}" for why, count in
                                          sorted(dropped[unit].items(), key=lambda i: -i[1])))
@@ -532,69 +534,69 @@ def main():
     say("AREA PER UNIT (build that keeps each module)")
     say(f"  {'instance':<16} {'module':<16} {'cells':>8} {'area um2':>10} "
         f"{'std cells':>10} {'flops':>7} {'macros':>6}")
+    whole = top["whole"]
     glue = dict(whole)
-    for name, module, total in unit_rows:
-        say(f"  {name:<16} {module:<16} {total['cells']:>8} {total['area']:>10.1f} "
+    for instance, module, total in top["unit_rows"]:
+        say(f"  {instance:<16} {module:<16} {total['cells']:>8} {total['area']:>10.1f} "
             f"{total['area'] - total['macro_area']:>10.1f} {total['flops']:>7} "
             f"{total['macros']:>6}")
         for key in glue:
             glue[key] -= total[key]
-    say(f"  {'(top level)':<16} {args.top:<16} {glue['cells']:>8} {glue['area']:>10.1f} "
+    say(f"  {'(top level)':<16} {name:<16} {glue['cells']:>8} {glue['area']:>10.1f} "
         f"{glue['area'] - glue['macro_area']:>10.1f} {glue['flops']:>7} {glue['macros']:>6}")
     say(f"  {'(all)':<16} {'':<16} {whole['cells']:>8} {whole['area']:>10.1f} "
         f"{whole['area'] - whole['macro_area']:>10.1f} {whole['flops']:>7} "
         f"{whole['macros']:>6}")
     say()
     say("WORST SETUP SLACK PER UNIT BEFORE REPAIR")
-    for unit, (slack, start, end) in sorted(unit_slack.items(), key=lambda i: i[1][0]):
+    for unit, ends in sorted(top["unit_slack"].items(), key=lambda i: i[1][0][0]):
+        slack, start, end = ends[0]
         say(f"  {unit:<16} {slack:+8.1f}  {short(start)} -> {short(end)}")
     say()
     say("PATHS BELOW 0 PS BEFORE REPAIR, PER UNIT (worst path of each start and end group)")
     by_unit = defaultdict(list)
-    for end, slack, _ in failing:
+    for end, slack, _ in top["failing"]:
         by_unit[unit_of(end)].append(slack)
     for unit in sorted(by_unit, key=lambda u: min(by_unit[u])):
         say(f"  {unit}: {len(by_unit[unit])} endpoints, worst {min(by_unit[unit]):+.1f} ps")
-        for path in sorted((p for p in paths if unit_of(p["end"]) == unit),
+        for path in sorted((p for p in top["paths"] if unit_of(p["end"]) == unit),
                            key=lambda p: p["slack"]):
             say(f"    {path['slack']:+8.1f}  {short(path['start'])} -> {short(path['end'])}")
             say(f"              {path['cells']} cells, {path['adders']} adder cells, "
                 f"{path['wide']:.0f} ps on nets of over {WIDE_FANOUT} readers")
-    if not failing:
+    if not top["failing"]:
         say("  none")
     say()
     if engine:
-        lines += engine_lines(engine, {
-            "name": args.top, "cells": cells, "flops": flops, "area": area, "macros": macros,
-            "multipliers": len(products) + len(multipliers), "wns": wns,
-            "estimate": estimate_slack,
-            "failing_count": len(failing)})
+        lines += engine_lines(engine, top)
     say("CHECKS")
+    macros = top["macros"]
     check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
-    alu = [name for name, module in instances.items() if module == ALU_MODULE]
-    in_alu = [p for p in products
+    alu = [instance for instance, module in top["instances"].items() if module == ALU_MODULE]
+    in_alu = [p for p in top["products"]
               if p["a"] == PRODUCT_WIDTH and p["b"] == PRODUCT_WIDTH
               and unit_of(p["scope"]) in alu]
-    in_alu += [m for m in multipliers
+    in_alu += [m for m in top["mul_instances"]
                if m["y"] == 2 * PRODUCT_WIDTH and unit_of(m["scope"]) in alu]
-    count = len(products) + len(multipliers)
+    count = top["multipliers"]
     check(count == PRODUCTS_EXPECTED and len(in_alu) == PRODUCTS_EXPECTED,
           f"{count} multipliers, {len(in_alu)} of them with {2 * PRODUCT_WIDTH}-bit products "
           f"in {ALU_MODULE}; exactly {PRODUCTS_EXPECTED} expected")
+    products, planned = top["products"], top["planned"]
     built = sum(1 for a, b in planned if int(a) == PRODUCT_WIDTH and int(b) == PRODUCT_WIDTH)
     check(built == len(products) and len(planned) == len(products),
           f"{built} of {len(planned)} operators built as products are {PRODUCT_WIDTH} x "
           f"{PRODUCT_WIDTH}, {len(products)} written as *")
-    check(latches == 0, f"{latches} latches")
-    check(abs(whole["area"] - unit_area) < 0.01 * unit_area,
-          f"units add up to {whole['area']:.1f} of {unit_area:.1f} um2")
-    check(estimate_slack >= 0, f"estimate of the layout {estimate_slack:+d} ps")
+    check(top["latches"] == 0, f"{top['latches']} latches")
+    check(abs(whole["area"] - top["unit_area"]) < 0.01 * top["unit_area"],
+          f"units add up to {whole['area']:.1f} of {top['unit_area']:.1f} um2")
+    check(top["estimate"] >= 0, f"estimate of the layout {top['estimate']:+d} ps")
     if engine:
         check(engine["macros"] == ENGINE_MACROS_EXPECTED,
               f"engine: {engine['macros']} macros, {ENGINE_MACROS_EXPECTED} expected")
-        engine_count = len(engine["products"]) + len(engine["mul_instances"])
-        check(engine_count == ENGINE_PRODUCTS_EXPECTED,
-              f"engine: {engine_count} multipliers, exactly {ENGINE_PRODUCTS_EXPECTED} expected")
+        check(engine["multipliers"] == ENGINE_PRODUCTS_EXPECTED,
+              f"engine: {engine['multipliers']} multipliers, exactly {ENGINE_PRODUCTS_EXPECTED} "
+              f"expected")
         check(engine["latches"] == 0, f"engine: {engine['latches']} latches")
         check(abs(engine["whole"]["area"] - engine["unit_area"]) < 0.01 * engine["unit_area"],
               f"engine: units add up to {engine['whole']['area']:.1f} of "
@@ -606,7 +608,7 @@ def main():
     # missed. It does not fail the run, so the netlist still serves the
     # gate-level runs.
     say("TARGET: WORST SETUP SLACK BEFORE REPAIR, 0 PS OR MORE")
-    say(f"  [{'met' if wns >= 0 else 'MISSED'}] {args.top} {wns:+.1f} ps")
+    say(f"  [{'met' if top['wns'] >= 0 else 'MISSED'}] {name} {top['wns']:+.1f} ps")
     if engine:
         say(f"  [{'met' if engine['wns'] >= 0 else 'MISSED'}] {ENGINE_TOP} {engine['wns']:+.1f} ps")
     say()
