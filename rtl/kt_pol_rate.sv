@@ -42,7 +42,6 @@ module kt_pol_rate
   localparam int unsigned RoundLsb = KP_T_FRAC - KP_FRAC_W - 1;  // weight of one half unit
   localparam int unsigned IncFullW = ShiftW - RoundLsb - 1;
   localparam logic [KP_EXP_W-1:0] RoundExp = KP_EXP_W'(RoundLsb);  // largest EXP that rounds
-  localparam int unsigned VrdClassLsb = KT_FLOW_W;  // cls of kt_verdict_t
 
   // One op passes through three phases after acceptance, the last one waiting
   // for the issue register when it is full.
@@ -55,34 +54,36 @@ module kt_pol_rate
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic        [KT_CLASS_W-1:0] vrd_cls;
-  kp_class_t                    entry;
-  kp_profile_t                  prof_a;
-  kp_profile_t                  prof_b;
-  logic                         room;
-  logic                         accept;
-  logic                         move;
+  /* verilator lint_off UNUSEDSIGNAL */
+  kt_verdict_t                vrd;  // only the class is read
+  /* verilator lint_on UNUSEDSIGNAL */
+  kp_class_t                  entry;
+  kp_profile_t                prof_a;
+  kp_profile_t                prof_b;
+  logic                       room;
+  logic                       accept;
+  logic                       move;
 
-  logic                         snap_valid_q;
-  phase_e                       phase_q;
-  kp_op_t                       snap_q;
-  logic        [  KP_MAN_W-1:0] snap_man_b_q;
-  logic        [  KP_EXP_W-1:0] snap_exp_b_q;
+  logic                       snap_valid_q;
+  phase_e                     phase_q;
+  kp_op_t                     snap_q;
+  logic        [KP_MAN_W-1:0] snap_man_b_q;
+  logic        [KP_EXP_W-1:0] snap_exp_b_q;
 
-  logic                         mul_en;
-  logic        [  KP_MAN_W-1:0] mul_man_q;
-  logic        [  KP_LEN_W-1:0] mul_len_q;
-  logic        [    RoundLsb:0] mul_round_q;
-  logic        [     ProdW-1:0] mul_product;
-  logic        [     ProdW-1:0] prod_q;
+  logic                       mul_en;
+  logic        [KP_MAN_W-1:0] mul_man_q;
+  logic        [KP_LEN_W-1:0] mul_len_q;
+  logic        [  RoundLsb:0] mul_round_q;
+  logic        [   ProdW-1:0] mul_product;
+  logic        [   ProdW-1:0] prod_q;
 
-  logic        [  KP_EXP_W-1:0] shift_exp_q;
-  logic        [  IncFullW-1:0] inc_full;
-  logic        [  KP_INC_W-1:0] inc;
-  logic        [  KP_INC_W-1:0] inc_a_q;
+  logic        [KP_EXP_W-1:0] shift_exp_q;
+  logic        [IncFullW-1:0] inc_full;
+  logic        [KP_INC_W-1:0] inc;
+  logic        [KP_INC_W-1:0] inc_a_q;
 
-  logic                         op_valid_q;
-  kp_op_t                       op_q;
+  logic                       op_valid_q;
+  kp_op_t                     op_q;
 
   // ---------------------------------------------------------------------------
   // ACCEPTANCE AND SNAPSHOT
@@ -94,8 +95,8 @@ module kt_pol_rate
   assign accept = s_vrd_tvalid_i && s_vrd_tready_o;
   assign rec_pop_o = accept;
 
-  assign vrd_cls = s_vrd_tdata_i[VrdClassLsb+:KT_CLASS_W];
-  assign entry = class_map_i[vrd_cls];
+  assign vrd = kt_verdict_t'(s_vrd_tdata_i);
+  assign entry = class_map_i[vrd.cls];
   assign prof_a = profiles_i[entry.a_prof];
   assign prof_b = profiles_i[entry.b_prof];
 
