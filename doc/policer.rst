@@ -291,8 +291,8 @@ Software sees the map through ``sw/kt_pol_regs.h``.
 ========  ==================  ======  ===========  ===================================
 Offset    Name                Access  Reset        Description
 ========  ==================  ======  ===========  ===================================
-0x000     ID                  RO      0x4B500100   engine identifier 0x4B50, version
-                                                   1.0 in bits 15:8 and 7:0
+0x000     ID                  RO      0x4B500101   engine identifier 0x4B50, version
+                                                   1.1 in bits 15:8 and 7:0
 0x004     CTRL                RW      0x00000000   bit 0 PORT_MODE, bit 1 KEY_V6, as
                                                    in ``kt_top``'s CTRL
 0x008     STATUS              RO      see below    status

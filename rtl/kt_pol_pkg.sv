@@ -7,7 +7,7 @@ package kt_pol_pkg;
   // STREAMS AND REGISTERS
   // ---------------------------------------------------------------------------
   localparam int unsigned KP_PVD_W = 128;
-  localparam int unsigned KP_ID_VALUE = 32'h4B50_0100;
+  localparam int unsigned KP_ID_VALUE = 32'h4B50_0101;
 
   // ---------------------------------------------------------------------------
   // FLOW TABLE

@@ -38,7 +38,7 @@
 #define KP_COUNTERS         16u
 
 /* RESET VALUES */
-#define KP_ID_VALUE       0x4B500100u
+#define KP_ID_VALUE       0x4B500101u
 #define KP_CTRL_RESET     0x00000000u
 #define KP_MAX_TOL_RESET  0x00000000u
 #define KP_CLASS_RESET    0x00000000u

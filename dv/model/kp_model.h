@@ -44,7 +44,7 @@ enum Register : uint16_t {
   kRegPvdOut = 0x13C,
 };
 
-constexpr uint32_t kIdValue = 0x4B500100;
+constexpr uint32_t kIdValue = 0x4B500101;
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusStepBusy = 1u << 1;
 constexpr uint64_t kStepForwardLimit = uint64_t(1) << 29;

@@ -124,7 +124,7 @@ void test_range() {
 void test_registers() {
   section("register map");
   Engine engine;
-  expect_equal(engine.apb_read(kRegId, 0, true).data, 0x4B500100, "ID");
+  expect_equal(engine.apb_read(kRegId, 0, true).data, 0x4B500101, "ID");
   expect_equal(engine.apb_read(kRegCtrl, 0, true).data, 0, "CTRL reset");
   expect_equal(engine.apb_read(0x010, 0, true).slverr, 1, "hole after MAX_TOL");
   expect_equal(engine.apb_read(0x03C, 0, true).slverr, 1, "hole before CLASS");

@@ -32,7 +32,7 @@ int main(void)
   expect(KP_REG_PKTS_GREEN == 0x100u && KP_REG_SCRUB_INV == 0x130u && KP_REG_PVD_OUT == 0x13Cu,
          "counter offsets");
   expect(KP_FIELD_GET(KP_ID_VALUE, KP_ID_ENGINE) == 0x4B50u && KP_FIELD_GET(KP_ID_VALUE, KP_ID_MAJOR) == 1u
-           && KP_FIELD_GET(KP_ID_VALUE, KP_ID_MINOR) == 0u,
+           && KP_FIELD_GET(KP_ID_VALUE, KP_ID_MINOR) == 1u,
          "ID fields");
   expect(KP_CLASS_WORD(1, 5, 0, 1, 1, 0) == 0x435u && KP_CLASS_WORD(0, 0, 1, 15, 0, 1) == 0xBE0u,
          "class words");

@@ -14,7 +14,7 @@ module tb_pol_regs;
   localparam logic [11:0] CLASS_BASE = 12'h040;
   localparam logic [11:0] PROF_BASE = 12'h080;
   localparam logic [11:0] CNT_BASE = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'h4B50_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4B50_0101;
 
   localparam int NumCnt = 16;
   localparam int PKTS_GREEN = 0;
@@ -416,7 +416,7 @@ module tb_pol_regs;
   // ---------------------------------------------------------------------------
   task automatic test_reset_values();
     $display("reset values");
-    rd_is(ID, 32'h4B50_0100);
+    rd_is(ID, 32'h4B50_0101);
     rd_is(CTRL, 32'h0);
     rd_is(STATUS, 32'h0);
     rd_is(MAX_TOL, 32'h0);
