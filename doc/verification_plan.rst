@@ -616,7 +616,8 @@ Engine coverage
 
 ``make coverage`` builds the engine harness with ``make test-pol-vl`` and
 runs every test of ``make test-pol``, together with the Verilator builds of
-the pol-join, pol-rate and pol-regs testbenches. The harness ends each test
+the pol-join, pol-rate, pol-regs and pol-pipe testbenches (the last at the
+seeds of ``make test-pol-pipe``). The harness ends each test
 in its own process without writing coverage, so the bound module
 ``kt_cover_pol_top`` writes one data file per test from its final block, and
 the target fails unless there is one for every test. The engine's files
@@ -636,10 +637,14 @@ Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:
   the join's, so the parser's limit never refuses a first beat there.
 
 The CI run of ``make coverage`` at ``SEED=1`` gave these figures for the
-engine after the waivers, and every cover point of the engine was hit. An
-earlier run limited to three cores took about five minutes for the engine's
-four builds and their tests, most of it in the Verilator build of the harness,
-and nine to ten minutes for the whole target from an empty build folder.
+engine after the waivers, and every cover point of the engine was hit. A
+later run with the pol-pipe testbench added gave the same figures, with all
+47 cover points of the engine hit. An earlier run limited to three cores took
+about five minutes for the engine's four builds and their tests, most of it
+in the Verilator build of the harness, and nine to ten minutes for the whole
+target from an empty build folder. The run with the pol-pipe testbench took
+18 minutes for the whole target on four cores of a machine busy with other
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -684,7 +689,5 @@ Not yet covered
 * Coverage is measured at one seed. Other seeds run in ``make test-top`` but
   are not merged.
 * ``make model`` runs outside CI.
-* The pol-pipe testbench runs in the simulator only and writes no coverage,
-  so it is left out of the engine's figures.
 * The runtime that the engine adds to ``make coverage`` on eight cores has not
   been measured.

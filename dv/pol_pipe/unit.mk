@@ -14,11 +14,28 @@ $(POL_PIPE_OUT)/sim/Vkt_pol_pipe_tb: $(POL_PIPE_SRCS)
 	$(SIM_VERILATE) $(POL_PIPE_OPTS) --Mdir $(dir $@) > $(dir $@)build.log 2>&1 \
 	  || (tail -40 $(dir $@)build.log; false)
 
-.PHONY: test-pol-pipe
+.PHONY: test-pol-pipe test-pol-pipe-vl
 UNIT_TESTS += test-pol-pipe
 
 test-pol-pipe: $(POL_PIPE_OUT)/sim/Vkt_pol_pipe_tb
 	@for seed in $(POL_PIPE_SEEDS); do \
 	  $(POL_PIPE_OUT)/sim/Vkt_pol_pipe_tb +seed=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed || exit 1; \
+	done
+
+# The same bench built with Verilator, for coverage. Verilator needs the
+# packages read first.
+POL_PIPE_VL_SV := $(filter %_pkg.sv,$(POL_PIPE_SRCS)) \
+  $(filter-out %_pkg.sv,$(filter %.sv,$(POL_PIPE_SRCS)))
+POL_PIPE_VL_OPTS := $(filter-out %.sv,$(POL_PIPE_OPTS)) $(POL_PIPE_VL_SV)
+
+$(POL_PIPE_OUT)/vl/Vkt_pol_pipe_tb: $(POL_PIPE_SRCS)
+	mkdir -p $(dir $@)
+	$(VERILATOR) $(POL_PIPE_VL_OPTS) --Mdir $(dir $@) > $(dir $@)build.log 2>&1 \
+	  || (tail -40 $(dir $@)build.log; false)
+
+test-pol-pipe-vl: $(POL_PIPE_OUT)/vl/Vkt_pol_pipe_tb
+	@for seed in $(POL_PIPE_SEEDS); do \
+	  $(POL_PIPE_OUT)/vl/Vkt_pol_pipe_tb +seed=$$seed +verilator+rand+reset+2 \
 	    +verilator+seed+$$seed || exit 1; \
 	done
