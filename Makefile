@@ -42,9 +42,13 @@ FORMAT_FILES := $(filter-out %/kt_entropy_table.sv,$(wildcard $(ROOT)/rtl/*.sv))
 format:
 	$(VERIBLE_FORMAT) --inplace $(FORMAT_FLAGS) $(FORMAT_FILES)
 
+# The formatter exits 0 on a file it cannot parse and reports only on stderr,
+# so any message fails the check as well.
 format-check:
 	@for file in $(FORMAT_FILES); do \
-	  $(VERIBLE_FORMAT) --verify $(FORMAT_FLAGS) $$file > /dev/null || { echo "not formatted: $$file"; exit 1; }; \
+	  errors=$$($(VERIBLE_FORMAT) --verify $(FORMAT_FLAGS) $$file 2>&1 > /dev/null) \
+	    || { echo "not formatted: $$file"; exit 1; }; \
+	  test -z "$$errors" || { echo "$$errors"; echo "not parsed: $$file"; exit 1; }; \
 	done
 
 # Compile check only, for mutants
