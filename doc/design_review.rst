@@ -303,3 +303,25 @@ more cases.
      - minor
      - ``t_ref`` is taken in the cycle the visit issues.
      - ``e2_stall_with_scrub``; ``make model``
+
+A review of the engine's RTL against its specification, before release, found
+the cases below. Each has a directed test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A scrub visit that clears a way and its shared pair adds 3 to
+       ``SCRUB_INV``, and one that clears the shared pair alone adds 2. The
+       pipe flags the two contexts in one bit each, and the register file
+       added the field as a number.
+     - minor
+     - The register file adds the two flags.
+     - ``scrub_inv_counts_contexts``; ``make test-pol-regs``
+       (scrub invalidation flags)

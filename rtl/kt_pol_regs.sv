@@ -394,7 +394,8 @@ module kt_pol_regs
     cnt_add[CntUnmetered] = CntW'(evt_q.unmetered);
     cnt_add[CntNotKeyed]  = CntW'(evt_q.not_keyed);
     cnt_add[CntInStalls]  = CntW'(evt_q.in_stall);
-    cnt_add[CntScrubInv]  = CntW'(evt_q.scrub_inv);
+    // One flag for the way and one for the shared pair, so a visit can add two
+    cnt_add[CntScrubInv]  = CntW'(evt_q.scrub_inv[0]) + CntW'(evt_q.scrub_inv[1]);
     cnt_add[CntTimeSteps] = CntW'(evt_q.time_step);
     cnt_add[CntLenSat]    = CntW'(evt_q.len_sat);
     cnt_add[CntPvdOut]    = CntW'(evt_q.pvd_out);

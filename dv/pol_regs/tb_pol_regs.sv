@@ -216,7 +216,7 @@ module tb_pol_regs;
       UNMETERED:  return 32'(e.unmetered);
       NOT_KEYED:  return 32'(e.not_keyed);
       IN_STALLS:  return 32'(e.in_stall);
-      SCRUB_INV:  return 32'(e.scrub_inv);
+      SCRUB_INV:  return 32'(e.scrub_inv[0]) + 32'(e.scrub_inv[1]);
       TIME_STEPS: return 32'(e.time_step);
       LEN_SAT:    return 32'(e.len_sat);
       PVD_OUT:    return 32'(e.pvd_out);
@@ -404,7 +404,7 @@ module tb_pol_regs;
       e.unmetered = $urandom_range(1);
       e.not_keyed = $urandom_range(1);
       e.in_stall  = $urandom_range(1);
-      e.scrub_inv = 2'($urandom_range(2));
+      e.scrub_inv = 2'($urandom_range(3));
       e.time_step = $urandom_range(1);
       e.len_sat   = $urandom_range(1);
     end
@@ -787,6 +787,27 @@ module tb_pol_regs;
     end
   endtask
 
+  // A scrub visit flags the way and the shared pair it clears
+  task automatic test_scrub_inv_flags();
+    kp_evt_t e = '0;
+    logic [31:0] old_value;
+    $display("scrub invalidation flags");
+    step(6);
+    old_value = m_total[SCRUB_INV];
+    e.scrub_inv = 2'b11;
+    evt = e;
+    step();
+    e.scrub_inv = 2'b10;
+    evt = e;
+    step();
+    e.scrub_inv = 2'b01;
+    evt = e;
+    step();
+    evt = '0;
+    step(6);
+    rd_is(CNT_BASE + 12'(4 * SCRUB_INV), old_value + 32'd4);
+  endtask
+
   // BYTES_GREEN passes 2^32 within 262,200 full-length green packets
   task automatic test_wrap();
     kp_evt_t e = '0;
@@ -878,6 +899,7 @@ module tb_pol_regs;
     test_shadow();
     test_max_tol();
     test_counters();
+    test_scrub_inv_flags();
     test_random(600);
     test_wrap();
     test_reset_in_traffic();
