@@ -325,3 +325,13 @@ the cases below. Each has a directed test that failed before the fix.
      - The register file adds the two flags.
      - ``scrub_inv_counts_contexts``; ``make test-pol-regs``
        (scrub invalidation flags)
+   * - R2
+     - Saturated frames while ``m_pvd`` is held. ``LEN_SAT`` counted each
+       frame when its record formed in the join, so a read showed frames
+       that were not yet metered (24 with 16 metered), against the rule that
+       packet counters other than those of the transfer count at metering.
+     - minor
+     - The pipe raises the event at metering, beside ``NOT_KEYED``, and the
+       join no longer drives it.
+     - ``len_sat_counts_at_metering``; ``make test-pol-pipe`` (``len_sat``
+       events against the reference)

@@ -343,7 +343,6 @@ module kt_pol_join
   // ---------------------------------------------------------------------------
   always_comb begin
     evt_o          = '0;
-    evt_o.len_sat  = rec_push && rec_new.len_sat;
     evt_o.in_stall = s_pkt_tvalid_i && !s_pkt_tready_o && init_done_i;
   end
 

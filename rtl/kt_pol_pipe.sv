@@ -632,6 +632,7 @@ module kt_pol_pipe
       evt_d.shared    = op1_q.metered && op1_q.use_pair;
       evt_d.unmetered = !op1_q.metered;
       evt_d.not_keyed = !op1_q.keyed;
+      evt_d.len_sat   = op1_q.len_sat;
     end
     if (phase_q == 2'd1 && op1_q.kind == KIND_SCRUB) begin
       evt_d.scrub_inv = {op1_q.wr_pair, op1_q.wr_way};

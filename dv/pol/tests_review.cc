@@ -39,4 +39,20 @@ KP_TEST(review, scrub_inv_counts_contexts) {
   finish_checks(env);
 }
 
+// LEN_SAT counts a frame when it is metered, like the other packet counters,
+// and not when its record forms. With m_pvd held only 16 packets are metered.
+KP_TEST(review, len_sat_counts_at_metering) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  env.ready_pvd(Ready::never());
+  const unsigned frames = 24;
+  for (unsigned i = 0; i < frames; ++i) env.send(frame_of(class_flow(1, i), 16400), verdict_word(rng, 1));
+  env.wait_until([&] { return env.source().idle(); }, 100000, "every frame on s_pkt");
+  env.step(200);
+  const uint32_t value = read_counter(env, kRegLenSat);
+  env.expect(value == 16, "LEN_SAT %u with 16 packets metered, want 16", value);
+  env.ready_pvd(Ready::always());
+  finish_checks(env);
+}
+
 }  // namespace kp_tb

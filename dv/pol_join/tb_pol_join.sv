@@ -115,7 +115,7 @@ module tb_pol_join;
   int unsigned beats_done;
   int unsigned frames_started;
   int unsigned latency_max;
-  int unsigned exp_len_sat, obs_len_sat;
+  int unsigned exp_len_sat;
   int unsigned exp_stall, obs_stall;
   int unsigned stall_cycles;  // valid and not ready, whatever init_done
   int unsigned seen_full, seen_hold, seen_key_first;
@@ -209,9 +209,7 @@ module tb_pol_join;
     if (own.in_stall !== (s_tvalid && !s_tready && init_done)) report.fail("evt in_stall wrong");
     exp_stall += s_tvalid && !s_tready && init_done;
     obs_stall += own.in_stall;
-    obs_len_sat += own.len_sat;
     own.in_stall = 0;
-    own.len_sat  = 0;
     if (own !== '0) report.fail($sformatf("events outside the join's fields: %h", own));
 
     // Accepted beat
@@ -353,8 +351,6 @@ module tb_pol_join;
                   ));
     end
     repeat (10) @(posedge clk);
-    if (obs_len_sat != exp_len_sat)
-      report.fail($sformatf("%s: len_sat %0d, expected %0d", phase, obs_len_sat, exp_len_sat));
     if (obs_stall != exp_stall)
       report.fail($sformatf("%s: in_stall %0d, expected %0d", phase, obs_stall, exp_stall));
     $display("%s: %0d records, %0d beats, %0d stall cycles, latency max %0d, %0d errors so far",
@@ -362,7 +358,7 @@ module tb_pol_join;
   endtask
 
   function automatic void clear_totals();
-    {exp_len_sat, obs_len_sat, exp_stall, obs_stall, stall_cycles} = '0;
+    {exp_len_sat, exp_stall, obs_stall, stall_cycles} = '0;
   endfunction
 
   task automatic set_knobs(int unsigned gap, int unsigned sink, int unsigned pop,

@@ -65,6 +65,7 @@ module kt_pol_pipe_tb
   output logic       evt_shared_o,
   output logic       evt_unmetered_o,
   output logic       evt_not_keyed_o,
+  output logic       evt_len_sat_o,
   output logic       evt_other_o,
 
   // Scrubber position and a scrub visit right behind a write of its way
@@ -181,9 +182,10 @@ module kt_pol_pipe_tb
   assign evt_shared_o = evt.shared;
   assign evt_unmetered_o = evt.unmetered;
   assign evt_not_keyed_o = evt.not_keyed;
+  assign evt_len_sat_o = evt.len_sat;
   // fields that belong to other units must stay zero
   assign evt_other_o     = evt.pvd_out || evt.colour != KP_GREEN || evt.len != '0
-                           || evt.in_stall || evt.len_sat;
+                           || evt.in_stall;
 
   // ---------------------------------------------------------------------------
   // PROBES

@@ -130,6 +130,7 @@ struct Counts {
   uint64_t shared = 0;
   uint64_t unmetered = 0;
   uint64_t not_keyed = 0;
+  uint64_t len_sat = 0;
 };
 
 class Reference {
@@ -149,6 +150,7 @@ class Reference {
     r.len_sat = p.len_sat;
     r.not_keyed = !p.keyed;
     if (!p.keyed) counts.not_keyed++;
+    if (p.len_sat) counts.len_sat++;
     if (!p.map.a_en && !p.map.b_en) {
       counts.unmetered++;
       return r;
@@ -510,6 +512,7 @@ class Bench {
     dut_counts.shared += dut_->evt_shared_o;
     dut_counts.unmetered += dut_->evt_unmetered_o;
     dut_counts.not_keyed += dut_->evt_not_keyed_o;
+    dut_counts.len_sat += dut_->evt_len_sat_o;
     scrub_inv += __builtin_popcount(dut_->evt_scrub_inv_o);
     time_steps_seen += dut_->evt_time_step_o;
     scrubs_behind_write += dut_->scrub_behind_write_o;
@@ -578,6 +581,7 @@ class Bench {
     cmp("shared", dut_counts.shared, ref_counts.shared);
     cmp("unmetered", dut_counts.unmetered, ref_counts.unmetered);
     cmp("not_keyed", dut_counts.not_keyed, ref_counts.not_keyed);
+    cmp("len_sat", dut_counts.len_sat, ref_counts.len_sat);
     cmp("time_step", time_steps_seen, time_steps_made);
   }
 };
