@@ -32,7 +32,7 @@ KP_TEST(review, scrub_inv_counts_contexts) {
   env.expect(env.model().way(5, 0).valid && env.model().pair(4).valid && env.model().pair(5).valid,
              "the three contexts were not written");
 
-  // Every TAT is below now - 0 well within one pass
+  // With no tolerance the TATs fall behind now within a microsecond
   env.step(2 * kScrubPass);
   const uint32_t value = read_counter(env, kRegScrubInv);
   env.expect(value == 3, "SCRUB_INV %u, want 3", value);
