@@ -119,9 +119,9 @@ module kt_pol_regs
   kp_class_map_t                     class_q;
   kp_profile_set_t                   prof_q;
 
-  logic            [   KP_MAN_W-1:0] shadow_man_q  [  KP_PROFILES];
-  logic            [   KP_EXP_W-1:0] shadow_exp_q  [  KP_PROFILES];
-  logic            [   KP_TOL_W-1:0] room_q        [  KP_PROFILES];
+  logic            [   KP_MAN_W-1:0] shadow_man_q     [  KP_PROFILES];
+  logic            [   KP_EXP_W-1:0] shadow_exp_q     [  KP_PROFILES];
+  logic            [   KP_TOL_W-1:0] room_q           [  KP_PROFILES];
   logic            [KP_PROFILES-1:0] over_q;
 
   logic                              span_valid_q;
@@ -134,6 +134,11 @@ module kt_pol_regs
   logic            [      HeadW-1:0] room_full;
   logic            [   KP_TOL_W-1:0] room_d;
   logic                              over_d;
+  logic                              room_new_valid_q;
+  logic            [  KP_PROF_W-1:0] room_new_idx_q;
+  logic            [   KP_TOL_W-1:0] room_new_q;
+  logic                              over_new_q;
+  logic                              room_hit;
 
   logic            [   KP_TOL_W-1:0] wr_tol;
   logic                              range_err;
@@ -142,14 +147,14 @@ module kt_pol_regs
   logic            [  KP_PROF_W-1:0] commit_idx_q;
   kp_profile_t                       commit_prof_q;
 
-  logic            [   KP_TOL_W-1:0] max_pairs_q   [KP_PROFILES/2];
-  logic            [   KP_TOL_W-1:0] max_quads_q   [KP_PROFILES/4];
-  logic            [   KP_TOL_W-1:0] max_halves_q  [KP_PROFILES/8];
+  logic            [   KP_TOL_W-1:0] max_pairs_q      [KP_PROFILES/2];
+  logic            [   KP_TOL_W-1:0] max_quads_q      [KP_PROFILES/4];
+  logic            [   KP_TOL_W-1:0] max_halves_q     [KP_PROFILES/8];
   logic            [   KP_TOL_W-1:0] max_tol_q;
 
   kp_evt_t                           evt_q;
-  logic            [       CntW-1:0] cnt_add       [  NumCounters];
-  logic            [       CntW-1:0] cnt_q         [  NumCounters];
+  logic            [       CntW-1:0] cnt_add          [  NumCounters];
+  logic            [       CntW-1:0] cnt_q            [  NumCounters];
   logic            [       CntW-1:0] cnt_rdata;
 
   logic            [      DataW-1:0] rdata;
@@ -187,9 +192,13 @@ module kt_pol_regs
   // WRITE CHECKS
   // The range check of a PROF_TOL write compares the written tolerance with
   // the room left by the shadow byte time, computed when PROF_T was written,
-  // so the access cycle holds a 16:1 select and a 30-bit compare only.
+  // so the access cycle holds a 16:1 select and a 30-bit compare only. The
+  // room of the latest PROF_T write is taken from its own register until it
+  // is copied into its profile's slot.
   assign wr_tol = pwdata_i[KP_TOL_W-1:0];
-  assign range_err = over_q[prof_idx] || (wr_tol > room_q[prof_idx]);
+  assign room_hit = room_new_valid_q && (room_new_idx_q == prof_idx);
+  assign range_err = room_hit ? (over_new_q || (wr_tol > room_new_q))
+                              : (over_q[prof_idx] || (wr_tol > room_q[prof_idx]));
 
   always_comb begin
     err = !mapped || (pwrite_i && (read_only || (pstrb_i != StrbAll) || (sel_prof_tol && range_err)));
@@ -312,6 +321,22 @@ module kt_pol_regs
     room_d    = (room_full[HeadW-1:KP_TOL_W] != '0) ? '1 : room_full[KP_TOL_W-1:0];
   end
 
+  // The room is registered once and copied into its profile's slot a cycle
+  // later, which keeps the 16 slots' load off the shift and compare.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_new_valid_q <= 1'b0;
+      room_new_idx_q   <= '0;
+      room_new_q       <= '1;
+      over_new_q       <= 1'b0;
+    end else begin
+      room_new_valid_q <= span_valid_q;
+      room_new_idx_q   <= span_idx_q;
+      room_new_q       <= room_d;
+      over_new_q       <= over_d;
+    end
+  end
+
   // A zero byte time leaves room for every tolerance, so reset leaves room all ones
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,9 +344,9 @@ module kt_pol_regs
       for (int p = 0; p < KP_PROFILES; p++) begin
         room_q[p] <= '1;
       end
-    end else if (span_valid_q) begin
-      over_q[span_idx_q] <= over_d;
-      room_q[span_idx_q] <= room_d;
+    end else if (room_new_valid_q) begin
+      over_q[room_new_idx_q] <= over_new_q;
+      room_q[room_new_idx_q] <= room_new_q;
     end
   end
 
