@@ -163,15 +163,15 @@ module kt_pol_join
   // ---------------------------------------------------------------------------
   // TIME AND LENGTH
   // ---------------------------------------------------------------------------
-  logic [ KP_TAT_W-1:0] now_in;
-  logic [ KP_TAT_W-1:0] frame_now_q;
-  logic [    BaseW-1:0] base_q;  // bytes of the frame before this beat
-  logic [    BaseW-1:0] beat_base;
-  logic [ KP_TAT_W-1:0] beat_now;
-  logic                 close_q;  // a last beat was accepted in the previous cycle
-  logic [    BaseW-1:0] close_base_q;
-  logic [KT_KEEP_W-1:0] close_keep_q;
-  logic [ KP_TAT_W-1:0] close_now_q;
+  logic [KP_TAT_W-1:0] now_in;
+  logic [KP_TAT_W-1:0] frame_now_q;
+  logic [   BaseW-1:0] base_q;  // bytes of the frame before this beat
+  logic [   BaseW-1:0] beat_base;
+  logic [KP_TAT_W-1:0] beat_now;
+  logic                close_q;  // a last beat was accepted in the previous cycle
+  logic [   BaseW-1:0] close_base_q;
+  logic [KeepCntW-1:0] close_count_q;
+  logic [KP_TAT_W-1:0] close_now_q;
 
   assign now_in    = {time_ns_i[KP_TAT_INT_W-1:0], KP_FRAC_W'(0)};
   assign beat_base = mid_q ? base_q : '0;
@@ -185,6 +185,20 @@ module kt_pol_join
     end
   end
 
+  // Lanes of the last beat below its first dropped lane, counted as the beat
+  // comes, so that the sum and saturation of the close cycle do not follow an
+  // encoder
+  logic [KeepCntW-1:0] keep_count;
+
+  always_comb begin
+    keep_count = KeepCntW'(KT_KEEP_W);
+    for (int j = KT_KEEP_W - 1; j >= 0; j--) begin
+      if (!s_pkt_tkeep_i[j]) begin
+        keep_count = KeepCntW'(j);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (first_accept) begin
       frame_now_q <= now_in;
@@ -193,27 +207,16 @@ module kt_pol_join
       base_q <= (beat_base == BaseSat) ? BaseSat : beat_base + BeatBytes;
     end
     if (last_accept) begin
-      close_base_q <= beat_base;
-      close_keep_q <= s_pkt_tkeep_i;
-      close_now_q  <= beat_now;
+      close_base_q  <= beat_base;
+      close_count_q <= keep_count;
+      close_now_q   <= beat_now;
     end
   end
 
-  // Lanes of the last beat below its first dropped lane
-  logic  [KeepCntW-1:0] keep_count;
-  logic  [   BaseW-1:0] frame_bytes;
-  info_t                info_new;
+  logic  [BaseW-1:0] frame_bytes;
+  info_t             info_new;
 
-  always_comb begin
-    keep_count = KeepCntW'(KT_KEEP_W);
-    for (int j = KT_KEEP_W - 1; j >= 0; j--) begin
-      if (!close_keep_q[j]) begin
-        keep_count = KeepCntW'(j);
-      end
-    end
-  end
-
-  assign frame_bytes = close_base_q + BaseW'(keep_count);
+  assign frame_bytes = close_base_q + BaseW'(close_count_q);
 
   always_comb begin
     info_new.len_sat = (frame_bytes > BaseW'(KP_LEN_MAX));
