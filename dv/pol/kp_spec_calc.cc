@@ -111,6 +111,61 @@ Key key_of(const std::vector<uint8_t> &bytes, uint8_t port, uint32_t ctrl) {
   return key;
 }
 
+bool key_change(uint32_t set_mask, uint32_t set_change, std::array<uint8_t, 38> &change) {
+  static const unsigned positions[12] = {14, 15, 16, 17, 30, 31, 32, 33, 34, 35, 36, 37};
+  const std::array<uint8_t, 38> zero{};
+  const uint32_t set_zero = crc32(zero.data(), zero.size());
+  const uint32_t tag_zero = crc32c(zero.data(), zero.size());
+
+  // Each of the 96 bits as a 36-bit effect, reduced against the basis so far
+  struct Row {
+    uint64_t effect = 0;
+    std::array<uint64_t, 2> bits{};
+  };
+  std::array<Row, 36> basis{};
+  std::array<bool, 36> used{};
+  auto reduce = [&](Row &row) {
+    for (int b = 35; b >= 0; --b)
+      if (((row.effect >> b) & 1) && used[b]) {
+        row.effect ^= basis[b].effect;
+        row.bits[0] ^= basis[b].bits[0];
+        row.bits[1] ^= basis[b].bits[1];
+      }
+  };
+  Row null_row;
+  bool have_null = false;
+  for (unsigned i = 0; i < 96; ++i) {
+    std::array<uint8_t, 38> text{};
+    text[positions[i / 8]] = uint8_t(1u << (i % 8));
+    Row row;
+    row.effect = uint64_t((crc32(text.data(), text.size()) ^ set_zero) & set_mask) |
+                 uint64_t((crc32c(text.data(), text.size()) ^ tag_zero) & 0xFFFFFF) << 12;
+    row.bits[i / 64] = uint64_t(1) << (i % 64);
+    reduce(row);
+    if (!row.effect) {
+      if (!have_null) null_row = row, have_null = true;
+      continue;
+    }
+    int top = 35;
+    while (!((row.effect >> top) & 1)) --top;
+    basis[top] = row;
+    used[top] = true;
+  }
+
+  Row target;
+  target.effect = set_change & set_mask;
+  reduce(target);
+  if (target.effect) return false;
+  if (!target.bits[0] && !target.bits[1]) {
+    if (!have_null) return false;
+    target = null_row;
+  }
+  change.fill(0);
+  for (unsigned i = 0; i < 96; ++i)
+    if ((target.bits[i / 64] >> (i % 64)) & 1) change[positions[i / 8]] ^= uint8_t(1u << (i % 8));
+  return true;
+}
+
 // OUTCOME
 std::array<uint64_t, 2> Outcome::words() const {
   uint64_t high = uint64_t(colour & 3) | uint64_t(drop) << 2 | uint64_t(cause & 3) << 3 | uint64_t(a_applied) << 5 |

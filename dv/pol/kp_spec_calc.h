@@ -28,6 +28,11 @@ struct Key {
 // Frame bytes up to the last kept lane, TUSER of the first beat, CTRL
 Key key_of(const std::vector<uint8_t> &bytes, uint8_t port, uint32_t ctrl);
 
+// A change of the IPv4 addresses and ports of a key (bytes 14-17, 30-33 and
+// 34-37) that changes the CRC-32 bits in set_mask by set_change and no tag bit.
+// False when there is none.
+bool key_change(uint32_t set_mask, uint32_t set_change, std::array<uint8_t, 38> &change);
+
 // SERIAL METERING
 enum Colour : unsigned { green = 0, yellow = 1, red = 2 };
 enum Cause : unsigned { none = 0, cause_red = 1, cause_pace = 2 };

@@ -518,6 +518,10 @@ KP_TEST(spec, spec_length_rules) {
     frame.keep_value = keep;
     check.send(frame, 2, t += 100);
   }
+  Frame empty = raw_frame(std::vector<uint8_t>(20, 0x33));
+  empty.keep_beat = 0;
+  empty.keep_value = 0;
+  const size_t zero = check.send(empty, 2, t += 100, true);
   Frame early = frame_of(plain_flow(82), 300);
   early.keep_beat = 0;
   early.keep_value = 0x0000FFFF;
@@ -525,6 +529,8 @@ KP_TEST(spec, spec_length_rules) {
   check.check();
   const Extended *e = check.seen(fault);
   env.expect(e && e->not_keyed && e->shared && e->length == 300, "keep fault on the first beat");
+  e = check.seen(zero);
+  env.expect(e && e->not_keyed && e->length == 0, "single beat without kept lanes");
   check.check_counters(0);
 }
 
@@ -597,6 +603,17 @@ KP_TEST(spec, spec_debt_across_wrap) {
 
 // REGISTERS
 KP_TEST(spec, spec_regs_access) {
+  env.assert_reset();
+  env.step(4);
+  const unsigned held_write = env.post(true, kRegClass + 4 * 5, 0xABC);
+  const unsigned held_read = env.post(false, kRegClass + 4 * 5);
+  env.release_reset();
+  env.wait_until([&] { return env.posted_done(held_read); }, 200, "the APB accesses after reset");
+  env.expect(!env.posted(held_write).slverr, "write held over reset got PSLVERR in cycle %llu, read in %llu",
+             (unsigned long long)env.posted(held_write).cycle, (unsigned long long)env.posted(held_read).cycle);
+  env.expect(!env.posted(held_read).slverr && env.posted(held_read).data == 0xABC, "CLASS[5] 0x%x after a write held over reset",
+             env.posted(held_read).data);
+  env.expect(!env.write(kRegClass + 4 * 5, 0), "CLASS[5] write got PSLVERR");
   setup(env, false);
   auto read_ok = [&](uint16_t addr, uint32_t want) {
     const unsigned handle = env.post(false, addr);
@@ -688,6 +705,10 @@ KP_TEST(spec, spec_profile_shadow) {
   write_tol(2, 2359167 | 0xC0000000u, false);
   reads(2, time_word(2047, 31), 2359167, "limit with reserved bits set");
   reads(3, 0, 0, "profile 3 never committed");
+  env.expect(env.write(uint16_t(kRegProfT + 8 * 2), kByte8ns, 0x3), "PROF_T with partial strobes accepted");
+  env.expect(env.write(uint16_t(kRegProfT + 8 * 2 + 1), kByte8ns), "unaligned PROF_T accepted");
+  write_tol(2, 1000, false);
+  reads(2, time_word(2047, 31), 1000, "refused PROF_T writes left the shadow");
   env.expect(!kp_spec::profile_ok(time_word(2047, 31), 2359168) && kp_spec::profile_ok(time_word(2047, 31), 2359167),
              "calculator limit off");
 
@@ -842,6 +863,7 @@ KP_TEST(spec, spec_step_mid_frame) {
   const FlowId flow = plain_flow(120);
   const uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
+  check.send(raw_frame(non_ip_frame(100)), 1, t0);
   check.check();
   const size_t jumbo = check.send(frame_of(flow, 9000), 1, t0 + 10);
   env.step(50);
@@ -853,7 +875,9 @@ KP_TEST(spec, spec_step_mid_frame) {
   const size_t after = check.queue(frame_of(flow, 100), 1, t1);
   check.check();
   check.send(frame_of(flow, 100), 1, t1 + 10);
+  const size_t pair = check.send(raw_frame(non_ip_frame(100)), 1, t1 + 10);
   check.check();
+  check.expect_colour(pair, kp_spec::green, "the shared pair was cleared by the step");
   check.expect_colour(jumbo, kp_spec::red, "the started frame meets the old table");
   check.expect_colour(after, kp_spec::green, "the next frame meets the cleared table");
   check.expect_colour(after + 1, kp_spec::red, "new debt after the step");
@@ -1075,6 +1099,267 @@ KP_TEST(spec, spec_parse_classes) {
     env.expect(check.want(i).not_keyed == !keyed[i], "calculator: shape %zu keyed %d, by hand %d", i,
                !check.want(i).not_keyed, keyed[i]);
   check.check_counters(0);
+}
+
+// LOOKUP: a way is idle only when both its TATs are at or below now
+KP_TEST(spec, spec_idle_needs_both_tats) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 1000000);
+  check.profile(1, kByte8us, 0);
+  check.klass(1, class_word(false, 0, true, 0, true, false));
+  check.klass(2, class_word(true, 1, false, 0, false, false));
+  const std::vector<FlowId> flows = set_flows(3333, 6);
+  const uint64_t t0 = start_time(env);
+  for (unsigned i = 0; i < 10; ++i) check.send(frame_of(flows[0], 1500), 1, t0);  // TAT B 120 us ahead
+  for (unsigned f = 1; f < 4; ++f) check.send(frame_of(flows[f], 1500), 2, t0);   // TAT A 12 ms ahead
+  check.check();
+  const uint64_t t1 = t0 + 50000;
+  const size_t newcomer = check.send(frame_of(flows[4], 100), 2, t1);
+  const size_t paced = check.send(frame_of(flows[0], 100), 1, t1);
+  const size_t policed = check.send(frame_of(flows[1], 100), 2, t1);
+  const uint64_t t2 = t0 + 13000000;
+  const size_t idle = check.send(frame_of(flows[5], 100), 2, t2);
+  check.check();
+  const Extended *e = check.seen(newcomer);
+  env.expect(e && e->shared, "a new flow replaced a way that still holds debt");
+  check.expect_delay(paced, false, 70000, "pacer backlog kept");
+  check.expect_colour(policed, kp_spec::red, "policer debt kept");
+  e = check.seen(idle);
+  env.expect(e && !e->shared, "a new flow found no idle way in an idle set");
+  check.check_counters(0);
+}
+
+// SCRUBBING: a context with one TAT ahead is never invalidated
+KP_TEST(spec, spec_scrub_one_tat_ahead) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8us, 0);  // a pacer with no horizon still holds TAT B ahead
+  check.profile(1, kByte8us, 0);
+  check.klass(1, class_word(false, 0, true, 0, true, false));
+  check.klass(2, class_word(true, 1, false, 0, false, false));
+  const uint64_t t0 = start_time(env);
+  check.send(frame_of(plain_flow(150), 1500), 1, t0);
+  check.send(frame_of(plain_flow(151), 1500), 2, t0);
+  check.send(raw_frame(non_ip_frame(1500)), 1, t0);
+  check.send(raw_frame(non_ip_frame(1500)), 2, t0);
+  check.check();
+  env.set_time_rate(1.0);
+  env.step(200000);
+  env.expect(env.read(kRegScrubInv) == 0, "SCRUB_INV counts a context with debt");
+  const uint64_t t1 = env.time_ns() + 10;
+  const size_t first = check.send(frame_of(plain_flow(150), 100), 1, t1);
+  check.send(frame_of(plain_flow(151), 100), 2, t1);
+  check.send(raw_frame(non_ip_frame(100)), 1, t1);
+  check.send(raw_frame(non_ip_frame(100)), 2, t1);
+  check.check();
+  check.expect_delay(first, true, 0, "the pacer's TAT B is still ahead");
+  check.expect_colour(first + 1, kp_spec::red, "the policer's TAT A is still ahead");
+  check.expect_delay(first + 2, true, 0, "shared pacer pair");
+  check.expect_colour(first + 3, kp_spec::red, "shared policer pair");
+  check.check_counters(0);
+}
+
+// SCRUBBING: the margin of the largest tolerance, exact counts
+KP_TEST(spec, spec_scrub_margin) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.profile(15, kByte8ns, 50000);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  auto scrubbed_after = [&](double rate, uint64_t cycles) {
+    env.set_time_rate(rate);
+    env.step(cycles);
+    return env.read(kRegScrubInv);
+  };
+  uint64_t t = start_time(env);
+  for (unsigned f = 0; f < 5; ++f) check.send(frame_of(plain_flow(160 + f), 100), 1, t);
+  check.check();
+  uint32_t count = scrubbed_after(0.25, 120000);  // 30 us, inside the 50 us margin
+  env.expect(count == 0, "SCRUB_INV %u within the largest tolerance", count);
+  count = scrubbed_after(2.0, 100000);
+  env.expect(count == 5, "SCRUB_INV %u, want 5", count);
+
+  t = env.time_ns() + 10;
+  check.moved(t);
+  check.profile(15, kByte8ns, 1000000000);
+  for (unsigned f = 0; f < 5; ++f) check.send(frame_of(plain_flow(170 + f), 100), 1, t);
+  check.check();
+  count = scrubbed_after(2.0, 100000);
+  env.expect(count == 5, "SCRUB_INV %u with a 1 s tolerance, want 5", count);
+  check.profile(15, kByte8ns, 0);
+  count = scrubbed_after(2.0, 100000);
+  env.expect(count == 10, "SCRUB_INV %u after the tolerance fell, want 10", count);
+  t = env.time_ns() + 10;
+  check.moved(t);
+  check.send(frame_of(plain_flow(160), 100), 1, t);
+  check.check();
+  check.check_counters(0);
+}
+
+// SCRUBBING: a shared pair is one context, counted once
+KP_TEST(spec, spec_scrub_count_pairs) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.klass(2, class_word(true, 0, false, 0, false, false));
+  const std::vector<FlowId> flows = set_flows(777, 5);
+  const uint64_t t0 = start_time(env);
+  for (unsigned f = 0; f < 5; ++f) check.send(frame_of(flows[f], 100), 1, t0);  // the fifth on pair 1
+  check.send(raw_frame(non_ip_frame(100)), 2, t0);                             // pair 2
+  check.check();
+  env.expect(check.seen(4) && check.seen(4)->shared, "fifth flow of the set not on the shared pair");
+
+  // Read SCRUB_INV back to back while time runs, so every step is seen
+  env.set_time_rate(2.0);
+  std::vector<unsigned> reads;
+  for (unsigned i = 0; i < 40000; ++i) reads.push_back(env.post(false, kRegScrubInv));
+  env.wait_until([&] { return env.apb_idle(); }, 200000, "the SCRUB_INV reads");
+  uint32_t last = 0;
+  for (unsigned handle : reads) {
+    const ApbResult result = env.posted(handle);
+    if (result.data != last) {
+      env.note("cycle %llu: SCRUB_INV %u", (unsigned long long)result.cycle, result.data);
+      env.expect(result.data == last + 1, "SCRUB_INV went from %u to %u in one read", last, result.data);
+    }
+    last = result.data;
+  }
+  env.expect(last == 6, "SCRUB_INV %u, want 4 ways and 2 shared pairs", last);
+  check.check_counters(0);
+}
+
+// SCRUBBING: t_ref holds at the first beat of a frame still arriving, or of a record without its verdict
+KP_TEST(spec, spec_scrub_t_ref_waiting) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  const FlowId flow = plain_flow(180);
+  uint64_t t0 = start_time(env);
+  check.send(frame_of(flow, 100), 1, t0);
+  check.check();
+
+  // m_pkt held: the frame stops a few beats in
+  env.ready_pkt(Ready::never());
+  const size_t held_frame = check.send(frame_of(flow, 9000), 1, t0 + 10);
+  env.set_time_rate(1.0);
+  env.step(150000);
+  env.ready_pkt(Ready::always());
+  check.check();
+
+  // The verdict held: the record waits
+  t0 = env.time_ns() + 10;
+  check.moved(t0);
+  check.send(frame_of(flow, 100), 1, t0);
+  check.check();
+  env.set_verdict_gap(1.0);
+  const size_t held_verdict = check.send(frame_of(flow, 100), 1, t0 + 10);
+  env.set_time_rate(1.0);
+  env.step(150000);
+  env.set_verdict_gap(0.0);
+  check.check();
+  check.expect_colour(held_frame, kp_spec::red, "frame held by m_pkt meets its flow's debt");
+  check.expect_colour(held_verdict, kp_spec::red, "record waiting for its verdict meets its flow's debt");
+  check.check_counters(0);
+}
+
+// LIMITS: the largest horizon reached exactly, the 30-bit delay at its top
+KP_TEST(spec, spec_delay_field_limit) {
+  setup(env, false);
+  Checker check(env);
+  // 10,923 bytes at 32,767 ns a byte is (2^30 - 1) / 3 ns, exactly
+  const uint32_t slow = time_word(32767, 24);
+  env.expect(kp_spec::increment(10923, slow) * 3 == uint64_t(0x3FFFFFFF) * 64, "calculator increment off");
+  check.profile(0, slow, 0x3FFFFFFF);
+  check.klass(1, class_word(false, 0, true, 0, true, false));
+  check.klass(2, class_word(true, 0, false, 0, false, true));
+  const uint64_t t0 = start_time(env);
+  const size_t paced = check.send(frame_of(plain_flow(190), 10923), 1, t0);
+  for (unsigned i = 0; i < 4; ++i) check.send(frame_of(plain_flow(190), 10923), 1, t0);
+  const size_t policed = check.send(frame_of(plain_flow(191), 10923), 2, t0);
+  for (unsigned i = 0; i < 4; ++i) check.send(frame_of(plain_flow(191), 10923), 2, t0);
+  check.check();
+  check.expect_delay(paced + 3, false, 0x3FFFFFFF, "d == H * 64 at the largest horizon");
+  check.expect_delay(paced + 4, true, 0, "beyond the largest horizon");
+  check.expect_colour(policed + 3, kp_spec::green, "d == tau * 64 at the largest tolerance");
+  check.expect_colour(policed + 4, kp_spec::red, "beyond the largest tolerance");
+  check.check_counters(0);
+}
+
+// LOOKUP: keys equal in set and tag share an entry, 12 set bits and 24 tag bits
+KP_TEST(spec, spec_tag_collision) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  auto changed = [&](const FlowId &flow, uint32_t set_mask, uint32_t set_change) {
+    std::array<uint8_t, 38> change{};
+    if (!kp_spec::key_change(set_mask, set_change, change)) throw Abort{"no key change found"};
+    FlowId other = flow;
+    other.source ^= uint32_t(change[14]) << 24 | uint32_t(change[15]) << 16 | uint32_t(change[16]) << 8 | change[17];
+    other.destination ^= uint32_t(change[30]) << 24 | uint32_t(change[31]) << 16 | uint32_t(change[32]) << 8 | change[33];
+    other.sport ^= uint16_t(change[34] << 8 | change[35]);
+    other.dport ^= uint16_t(change[36] << 8 | change[37]);
+    return other;
+  };
+  const FlowId base = plain_flow(200);
+  const FlowId twin = changed(base, 0xFFF, 0);        // same set, same tag
+  const FlowId near = changed(base, 0xFFF, 0x800);    // same tag, set bit 11 apart
+  const FlowId low = changed(base, 0x7FF, 0);         // same set bits 10:0, tag equal, bit 11 free
+  const kp_spec::Key a = kp_spec::key_of(ipv4_frame(base, 100), 0, 0);
+  const kp_spec::Key b = kp_spec::key_of(ipv4_frame(twin, 100), 0, 0);
+  const kp_spec::Key c = kp_spec::key_of(ipv4_frame(near, 100), 0, 0);
+  env.note("base set %u tag 0x%06x, twin set %u tag 0x%06x, near set %u tag 0x%06x", a.set, a.tag, b.set, b.tag,
+           c.set, c.tag);
+  env.expect(b.set == a.set && b.tag == a.tag && c.set == (a.set ^ 0x800) && c.tag == a.tag, "calculator collision off");
+  env.expect(base.source != twin.source || base.destination != twin.destination || base.sport != twin.sport ||
+                 base.dport != twin.dport,
+             "the twin is the same flow");
+  const uint64_t t0 = start_time(env);
+  const size_t first = check.send(frame_of(base, 100), 1, t0);
+  const size_t shared = check.send(frame_of(twin, 100), 1, t0);
+  const size_t apart = check.send(frame_of(near, 100), 1, t0);
+  check.send(frame_of(low, 100), 1, t0);
+  check.check();
+  check.expect_colour(first, kp_spec::green, "first flow");
+  check.expect_colour(shared, kp_spec::red, "a key equal in set and tag meets the same entry");
+  check.expect_colour(apart, kp_spec::green, "set bit 11 separates the keys");
+  check.check_counters(0);
+}
+
+// TIME STEPS: STEP_BUSY and the held first beat in the cycles after a jump
+KP_TEST(spec, spec_step_timing) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  const FlowId flow = plain_flow(210);
+  const uint64_t t0 = start_time(env);
+  check.send(frame_of(flow, 100), 1, t0);
+  check.check();
+  env.step(20);
+
+  // Jump in cycle j, a STATUS read in j + 2, a first beat offered from j + 2
+  const uint64_t t1 = t0 - 1000000;
+  const uint64_t jump = env.cycle();
+  env.set_time(t1);
+  env.source().hold_until(jump + 2);
+  check.step_seen(t1);
+  const size_t after = check.queue(frame_of(flow, 100), 1, t1);
+  env.step(1);
+  const unsigned status = env.post(false, kRegStatus);
+  env.wait_until([&] { return env.posted_done(status); }, 10, "a STATUS read");
+  const ApbResult result = env.posted(status);
+  env.expect(result.cycle == jump + 2 && (result.data & kStatusStepBusy),
+             "STATUS 0x%x in cycle %llu after the jump, want STEP_BUSY in cycle 2", result.data,
+             (unsigned long long)(result.cycle - jump));
+  check.check();
+  env.note("first beat taken %llu cycles after the jump", (unsigned long long)(env.figures().last_accept - jump));
+  env.expect(env.figures().last_accept > jump + 2, "first beat taken %llu cycles after the jump",
+             (unsigned long long)(env.figures().last_accept - jump));
+  check.expect_colour(after, kp_spec::green, "first beat held until the table was cleared");
+  check.check_counters(1);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
