@@ -1362,6 +1362,100 @@ KP_TEST(spec, spec_step_timing) {
   check.check_counters(1);
 }
 
+// SNAPSHOT: the class entry and profiles of the verdict's acceptance, not of the first beat
+KP_TEST(spec, spec_snapshot_at_verdict) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.profile(1, kByte8ns, 10000);
+  const uint32_t policing = class_word(true, 0, false, 0, false, false);
+  const uint32_t pacing = class_word(false, 0, true, 1, true, false);
+  check.klass(1, policing);
+  const FlowId flow = plain_flow(220);
+  const uint64_t t0 = start_time(env);
+  check.send(frame_of(flow, 100), 1, t0);
+  check.check();
+
+  // Frame complete, verdict held, then the class turns into a pacer
+  env.set_verdict_gap(1.0);
+  check.serial().set_class(1, pacing);
+  const size_t paced = check.send(frame_of(flow, 100), 1, t0 + 10);
+  env.step(100);
+  env.expect(!env.write(kRegClass + 4, pacing), "CLASS write got PSLVERR");
+  env.set_verdict_gap(0.0);
+  check.check();
+
+  // The same with a profile commit: the pacer's byte time doubles
+  env.set_verdict_gap(1.0);
+  check.serial().set_profile(1, kByte16ns, 10000);
+  const size_t slower = check.send(frame_of(flow, 100), 1, t0 + 20);
+  env.step(100);
+  env.expect(!env.write(kRegProfT + 8, kByte16ns), "PROF_T write got PSLVERR");
+  env.expect(!env.write(kRegProfTol + 8, 10000), "PROF_TOL write got PSLVERR");
+  env.set_verdict_gap(0.0);
+  check.send(frame_of(flow, 100), 1, t0 + 30);
+  check.check();
+  const Extended *e = check.seen(paced);
+  env.expect(e && !e->a_applied && e->b_applied && e->pacer, "class entry of the first beat used");
+  check.expect_delay(paced, false, 0, "pacer starts at now");
+  check.expect_delay(slower, false, 790, "pacer after one 100-byte frame at 8 ns");
+  check.expect_delay(slower + 1, false, 2380, "the held packet used the committed 16 ns profile");
+  check.check_counters(0);
+}
+
+// COUNTERS: an event is counted within four cycles
+KP_TEST(spec, spec_counter_latency) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  uint64_t t = start_time(env);
+  for (unsigned delay = 0; delay <= 6; ++delay) {
+    const uint64_t open = env.cycle() + 400;
+    env.ready_pvd(Ready::by([open](uint64_t cycle) { return cycle >= open; }));
+    check.send(frame_of(plain_flow(230), 100), 1, t += 1000);
+    while (env.cycle() + 1 < open + delay) env.step();  // access phase in cycle open + delay
+    const unsigned out = env.post(false, kRegPvdOut);
+    const unsigned green = env.post(false, kRegPktsGreen);
+    env.wait_until([&] { return env.posted_done(green); }, 20, "the reads");
+    env.expect(!env.pvd_cycles().empty() && env.pvd_cycles().back() == open, "transfer not in the cycle m_pvd opened");
+    const uint64_t out_cycle = env.posted(out).cycle - open, green_cycle = env.posted(green).cycle - open;
+    const uint32_t want = delay + 1;
+    env.note("PVD_OUT %u read %llu cycles after the transfer, PKTS_GREEN %u after %llu", env.posted(out).data,
+             (unsigned long long)out_cycle, env.posted(green).data, (unsigned long long)green_cycle);
+    if (out_cycle >= 5) env.expect(env.posted(out).data == want, "PVD_OUT %u %llu cycles after the transfer, want %u", env.posted(out).data, (unsigned long long)out_cycle, want);
+    if (green_cycle >= 5) env.expect(env.posted(green).data == want, "PKTS_GREEN %u %llu cycles after the transfer, want %u", env.posted(green).data, (unsigned long long)green_cycle, want);
+    if (out_cycle == 0) env.expect(env.posted(out).data == want - 1, "PVD_OUT counted in the cycle of the transfer");
+    check.check();
+  }
+  env.ready_pvd(Ready::always());
+  check.check_counters(0);
+}
+
+// KEEP: a fault on the record's own beat leaves the frame not keyed
+KP_TEST(spec, spec_keep_fault_record_beat) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.klass(1, class_word(true, 0, false, 0, false, false));
+  uint64_t t = start_time(env);
+  for (unsigned length : {100u, 200u, 400u}) {
+    Frame frame = frame_of(plain_flow(240), length);
+    const std::vector<uint8_t> &bytes = frame.bytes;
+    const unsigned total = unsigned(bytes[16]) << 8 | bytes[17];
+    const unsigned payload = total > 28 ? total - 28 : 0;
+    const unsigned end = 42 + std::min(32u, payload);
+    frame.keep_beat = int((end - 1) / 32);
+    frame.keep_value = 0xFFFF0FFF;
+    env.note("length %u: record at byte %u, fault on beat %d", length, end - 1, frame.keep_beat);
+    const size_t index = check.send(frame, 1, t += 1000, true);
+    check.check();
+    const Extended *e = check.seen(index);
+    env.expect(e && e->not_keyed, "keep fault on the record beat of a %u-byte frame ignored", length);
+  }
+  check.check_counters(0);
+}
+
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
 // packing is held here against the field table
 KP_TEST(spec, spec_pvd_layout) {
