@@ -712,6 +712,21 @@ KP_TEST(spec, spec_profile_shadow) {
   env.expect(!kp_spec::profile_ok(time_word(2047, 31), 2359168) && kp_spec::profile_ok(time_word(2047, 31), 2359167),
              "calculator limit off");
 
+  // Limits at EXP 31, and sums that pass 2^57, 2^58 and beyond by a little
+  const struct {
+    unsigned mantissa;
+    uint32_t tolerance;
+    bool error;
+  } limits[] = {{2048, 262143, false}, {2048, 262144, true}, {2049, 0, true},    {4097, 0, true},
+                {8193, 0, true},       {16385, 0, true},     {32769, 0, true},   {65535, 0, true}};
+  for (const auto &limit : limits) {
+    write_t(6, time_word(limit.mantissa, 31));
+    write_tol(6, limit.tolerance, limit.error);
+    env.expect(kp_spec::profile_ok(time_word(limit.mantissa, 31), limit.tolerance) == !limit.error,
+               "calculator limit off at MAN %u", limit.mantissa);
+  }
+  reads(6, time_word(2048, 31), 262143, "last accepted limit");
+
   // Packets between PROF_T and PROF_TOL use the old byte time
   check.profile(4, kByte8ns, 0);
   check.klass(1, class_word(true, 4, false, 0, false, false));
@@ -1454,6 +1469,74 @@ KP_TEST(spec, spec_keep_fault_record_beat) {
     env.expect(e && e->not_keyed, "keep fault on the record beat of a %u-byte frame ignored", length);
   }
   check.check_counters(0);
+}
+
+// SERIAL: bursts of frames sharing one first-beat time, so packets of one set meet back to back
+KP_TEST(spec, spec_random_bursts) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  Checker check(env);
+  for (unsigned p = 0; p < kProfiles; ++p) {
+    uint32_t word, tol;
+    do {
+      word = time_word(16384 + uint32_t(rng() % 49000), 6 + rng() % 10);
+      tol = rng() % 3 ? uint32_t(rng() % 3000) : uint32_t(rng() % 300000);
+    } while (!kp_spec::profile_ok(word, tol));
+    check.profile(p, word, tol);
+  }
+  for (unsigned c = 0; c < kClasses; ++c) check.klass(c, (uint32_t(rng()) & 0xFFF) | 1u << (4 + 5 * (c & 1)));
+  std::vector<FlowId> flows = set_flows(900, 6);
+  const std::vector<FlowId> more = set_flows(901, 6);
+  flows.insert(flows.end(), more.begin(), more.end());
+  env.ready_pvd(Ready::random(0.7));
+  env.set_verdict_gap(0.1);
+  uint64_t t = start_time(env);
+  unsigned sent = 0;
+  for (unsigned burst = 0; burst < 300; ++burst) {
+    env.set_time_rate(0);
+    env.set_time(t);
+    const unsigned size = 1 + rng() % 16;
+    for (unsigned i = 0; i < size; ++i) {
+      const unsigned cls = rng() % kClasses;
+      const unsigned length = 60 + rng() % 200;
+      const Frame frame = rng() % 10 == 0 ? raw_frame(non_ip_frame(length)) : frame_of(flows[rng() % flows.size()], length);
+      check.queue(frame, cls, t);
+      ++sent;
+    }
+    env.wait_until([&] { return env.figures().packets == sent; }, 50000, "the burst's first beats");
+    t += rng() % 4 ? rng() % 400 : rng() % 40000;
+  }
+  env.ready_pvd(Ready::always());
+  check.check();
+  check.check_counters(0);
+}
+
+// CHAINED: the engine keys with its own CTRL, whatever kt_top keyed
+KP_TEST(spec, spec_chained_own_keys) {
+  setup(env, true);
+  env.set_profile(0, kByte8ns, 100000);
+  for (unsigned c = 0; c < kClasses; ++c) env.set_class(c, policer(0, false));
+  env.set_time_rate(2.0833);
+  env.expect(!env.top_write(0x004, 0x00000A82), "kt_top CTRL write got PSLVERR");  // kt_top keys IPv6
+  for (unsigned i = 0; i < 20; ++i) env.send(frame_of(class_flow(1, i), 100));
+  env.drain();
+  env.expect(!env.write(kRegCtrl, 2), "CTRL write got PSLVERR");
+  env.expect(!env.top_write(0x004, 0x00000A80), "kt_top CTRL write got PSLVERR");  // kt_top keys IPv4
+  for (unsigned i = 0; i < 20; ++i) env.send(frame_of(class_flow(1, i), 100));
+  for (unsigned i = 0; i < 20; ++i) env.send(raw_frame(ipv6_frame(class_flow(1, i), 100)));
+  env.drain();
+  const std::vector<Extended> &log = env.pvd_log();
+  if (env.expect(log.size() == 60, "%zu extended verdicts, want 60", log.size())) {
+    for (size_t i = 0; i < 60; ++i) {
+      const bool top_not_keyed = (log[i].verdict >> 49) & 1;
+      const bool want = i >= 20 && i < 40;
+      env.expect(log[i].not_keyed == want && log[i].shared == want,
+                 "packet %zu: engine not-keyed %d shared %d, kt_top not-keyed %d, want %d", i, log[i].not_keyed,
+                 log[i].shared, top_not_keyed, want);
+      env.expect(top_not_keyed == (i < 20 || i >= 40), "packet %zu: kt_top not-keyed %d", i, top_not_keyed);
+    }
+  }
+  finish_checks(env);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
