@@ -67,7 +67,7 @@ class Checker {
     env_.set_profile(index, byte_time_word, tolerance);
     serial_.set_profile(index, byte_time_word, tolerance);
   }
-  void klass(unsigned cls, uint32_t word) {
+  void class_entry(unsigned cls, uint32_t word) {
     env_.expect(!env_.write(uint16_t(kRegClass + 4 * cls), word), "CLASS[%u] write got PSLVERR", cls);
     serial_.set_class(cls, word);
   }
@@ -205,7 +205,7 @@ KP_TEST(spec, spec_increment_rounding) {
   check.profile(0, time_word(1, 17), 0);      // L 129: 64.5 units, 65
   check.profile(1, time_word(5981, 0), 0);    // L 2827: 64 + (2^17 - 1) / 2^18, 64
   check.profile(2, time_word(16079, 0), 0);   // L 2095: 128 + (2^17 + 1) / 2^18, 129
-  for (unsigned c = 0; c < 3; ++c) check.klass(1 + c, class_word(true, c, false, 0, false, false));
+  for (unsigned c = 0; c < 3; ++c) check.class_entry(1 + c, class_word(true, c, false, 0, false, false));
   const uint64_t t0 = start_time(env);
   const size_t tie = check.send(frame_of(plain_flow(1), 129), 1, t0);
   check.send(frame_of(plain_flow(1), 129), 1, t0 + 1);
@@ -231,7 +231,7 @@ KP_TEST(spec, spec_increment_limit) {
   const uint64_t increment = kp_spec::increment(16383, slow);
   env.expect(increment == 33536001ull << 13, "calculator increment %llu", (unsigned long long)increment);
   check.profile(5, slow, 0);
-  check.klass(9, class_word(true, 5, false, 0, false, true));
+  check.class_entry(9, class_word(true, 5, false, 0, false, true));
   const uint64_t t0 = start_time(env);
   const uint64_t whole = increment >> 6;  // 4,292,608,128 ns, no fraction
   const size_t first = check.send(frame_of(plain_flow(9), 16383), 9, t0);
@@ -263,8 +263,8 @@ KP_TEST(spec, spec_conform_boundary) {
   env.expect(kp_spec::increment(129, odd) == 12901ull * 64 + 1, "calculator increment off");
   check.profile(0, odd, 1000);
   check.profile(1, kByte8ns, 300);
-  check.klass(2, class_word(true, 0, false, 0, false, false));
-  check.klass(3, class_word(false, 0, true, 1, false, true));  // B alone as a policer, red dropped
+  check.class_entry(2, class_word(true, 0, false, 0, false, false));
+  check.class_entry(3, class_word(false, 0, true, 1, false, true));  // B alone as a policer, red dropped
   const uint64_t t0 = start_time(env);
   const size_t a = check.send(frame_of(plain_flow(20), 129), 2, t0);
   check.send(frame_of(plain_flow(20), 129), 2, t0 + 11901);  // d = 1000 ns + 1 unit
@@ -291,9 +291,9 @@ KP_TEST(spec, spec_pacer_boundary) {
   check.profile(0, odd, 12901);
   check.profile(1, odd, 12902);
   check.profile(2, kByte8ns, 800);
-  check.klass(4, class_word(false, 0, true, 0, true, false));
-  check.klass(5, class_word(false, 0, true, 1, true, false));
-  check.klass(6, class_word(false, 0, true, 2, true, true));
+  check.class_entry(4, class_word(false, 0, true, 0, true, false));
+  check.class_entry(5, class_word(false, 0, true, 1, true, false));
+  check.class_entry(6, class_word(false, 0, true, 2, true, true));
   const uint64_t t0 = start_time(env);
   const size_t a = check.send(frame_of(plain_flow(30), 129), 4, t0);
   check.send(frame_of(plain_flow(30), 129), 4, t0);  // d = H + 1 unit
@@ -324,9 +324,9 @@ KP_TEST(spec, spec_drops_and_updates) {
   check.profile(2, kByte8ns, 0);
   check.profile(3, kByte8ns, 5000);
   check.profile(4, kByte16ns, 1000);
-  check.klass(1, class_word(true, 0, true, 1, true, false));  // policed pacer, red marked
-  check.klass(2, class_word(true, 2, true, 3, true, true));   // policed pacer, red dropped
-  check.klass(3, class_word(true, 4, true, 1, false, false)); // two-rate, red marked
+  check.class_entry(1, class_word(true, 0, true, 1, true, false));  // policed pacer, red marked
+  check.class_entry(2, class_word(true, 2, true, 3, true, true));   // policed pacer, red dropped
+  check.class_entry(3, class_word(true, 4, true, 1, false, false)); // two-rate, red marked
   const uint64_t t0 = start_time(env);
 
   const size_t a = check.send(frame_of(plain_flow(40), 100), 1, t0);
@@ -365,8 +365,8 @@ KP_TEST(spec, spec_hit_over_invalid_way) {
   Checker check(env);
   check.profile(0, kByte8ns, 0);
   check.profile(1, kByte8us, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
-  check.klass(2, class_word(true, 1, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(2, class_word(true, 1, false, 0, false, false));
   const std::vector<FlowId> flows = set_flows(2222, 4);
   const uint64_t t0 = start_time(env);
   for (unsigned f = 0; f < 3; ++f) check.send(frame_of(flows[f], 100), 1, t0 + f);
@@ -397,8 +397,8 @@ KP_TEST(spec, spec_shared_pair_common) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(3, class_word(true, 0, false, 0, false, false));
-  check.klass(4, class_word(true, 0, false, 0, false, false));
+  check.class_entry(3, class_word(true, 0, false, 0, false, false));
+  check.class_entry(4, class_word(true, 0, false, 0, false, false));
   const std::vector<FlowId> flows = set_flows(1000, 6);
   const uint64_t t0 = start_time(env);
   for (unsigned f = 0; f < 4; ++f) check.send(frame_of(flows[f], 100), 3, t0);
@@ -433,9 +433,9 @@ KP_TEST(spec, spec_flow_across_classes) {
   check.profile(2, kByte8ns, 0);
   check.profile(3, kByte16ns, 1000);
   check.profile(4, kByte8ns, 10000);
-  check.klass(5, class_word(true, 2, false, 0, false, false));
-  check.klass(6, class_word(true, 3, false, 0, false, false));
-  check.klass(7, class_word(false, 0, true, 4, true, false));
+  check.class_entry(5, class_word(true, 2, false, 0, false, false));
+  check.class_entry(6, class_word(true, 3, false, 0, false, false));
+  check.class_entry(7, class_word(false, 0, true, 4, true, false));
   const FlowId flow = plain_flow(60);
   const uint64_t t0 = start_time(env);
   const size_t first = check.send(frame_of(flow, 100), 5, t0);
@@ -448,7 +448,7 @@ KP_TEST(spec, spec_flow_across_classes) {
   check.check();
 
   // Class 5 turns into a pacer while the flow is idle
-  check.klass(5, class_word(false, 0, true, 4, true, false));
+  check.class_entry(5, class_word(false, 0, true, 4, true, false));
   check.send(frame_of(flow, 100), 5, t0 + 2500);
   check.send(frame_of(flow, 100), 5, t0 + 2500);
   check.check();
@@ -472,7 +472,7 @@ KP_TEST(spec, spec_key_modes) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   const FlowId flow = plain_flow(70);
   uint64_t t = start_time(env);
   const size_t single = check.send(frame_of(flow, 100, 0), 1, t);
@@ -507,7 +507,7 @@ KP_TEST(spec, spec_length_rules) {
   setup(env, false);
   Checker check(env);
   check.profile(1, kByte8ns, 100000);
-  check.klass(2, class_word(false, 0, true, 1, true, false));
+  check.class_entry(2, class_word(false, 0, true, 1, true, false));
   uint64_t t = start_time(env);
   const unsigned lengths[] = {60, 64, 65, 16382, 16383, 16384, 16415, 16416};
   for (unsigned length : lengths) check.send(frame_of(plain_flow(80), length), 2, t += 100);
@@ -539,7 +539,7 @@ KP_TEST(spec, spec_time_step_threshold) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8us, 0x3FFFFFFF);
-  check.klass(1, class_word(false, 0, true, 0, true, false));
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));
   const FlowId flow = plain_flow(90);
   const uint64_t t0 = start_time(env);
   for (unsigned i = 0; i < 8; ++i) check.send(frame_of(flow, 16383), 1, t0);
@@ -584,7 +584,7 @@ KP_TEST(spec, spec_debt_across_wrap) {
   Checker check(env);
   check.profile(0, kByte8ns, 100000);
   check.profile(1, kByte16ns, 1000);
-  check.klass(1, class_word(true, 1, true, 0, true, false));
+  check.class_entry(1, class_word(true, 1, true, 0, true, false));
   const uint64_t t0 = (uint64_t(1) << 40) - 500;
   env.expect(env.time_ns() < t0 - 1000, "setup ran past the wrap");
   const size_t first = check.send(frame_of(plain_flow(95), 100), 1, t0);
@@ -729,7 +729,7 @@ KP_TEST(spec, spec_profile_shadow) {
 
   // Packets between PROF_T and PROF_TOL use the old byte time
   check.profile(4, kByte8ns, 0);
-  check.klass(1, class_word(true, 4, false, 0, false, false));
+  check.class_entry(1, class_word(true, 4, false, 0, false, false));
   uint64_t t = start_time(env);
   write_t(4, kByte16ns);
   const size_t old_time = check.send(frame_of(plain_flow(100), 100), 1, t);
@@ -778,7 +778,7 @@ KP_TEST(spec, spec_reset_under_traffic) {
   {
     Checker check(env);
     check.profile(0, kByte8us, 0);
-    check.klass(1, class_word(true, 0, false, 0, false, true));
+    check.class_entry(1, class_word(true, 0, false, 0, false, true));
     const uint64_t t0 = start_time(env);
     check.send(frame_of(plain_flow(110), 1500), 1, t0);
     check.check();
@@ -801,7 +801,7 @@ KP_TEST(spec, spec_reset_under_traffic) {
   check.send(frame_of(plain_flow(110), 300), 1, t1);  // class 1 is unmetered again
   check.check();
   check.profile(0, kByte8us, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, true));
+  check.class_entry(1, class_word(true, 0, false, 0, false, true));
   const size_t after = check.send(frame_of(plain_flow(110), 300), 1, t1 + 10);
   check.check();
   check.expect_colour(after, kp_spec::green, "the flow's debt was swept");
@@ -822,7 +822,7 @@ KP_TEST(spec, spec_random_serial) {
       } while (!kp_spec::profile_ok(word, tol));
       check.profile(p, word, tol);
     }
-    for (unsigned c = 0; c < kClasses; ++c) check.klass(c, uint32_t(rng()) & 0xFFF);
+    for (unsigned c = 0; c < kClasses; ++c) check.class_entry(c, uint32_t(rng()) & 0xFFF);
   };
   program();
   const std::vector<FlowId> crowded = set_flows(321, 7);
@@ -874,7 +874,7 @@ KP_TEST(spec, spec_step_mid_frame) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   const FlowId flow = plain_flow(120);
   const uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
@@ -904,7 +904,7 @@ KP_TEST(spec, spec_scrub_under_stall) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   const FlowId flow = plain_flow(130);
   const uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
@@ -928,7 +928,7 @@ KP_TEST(spec, spec_counter_timing) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, true));
+  check.class_entry(1, class_word(true, 0, false, 0, false, true));
   const uint64_t t0 = start_time(env);
   check.send(raw_frame(non_ip_frame(100)), 1, t0);
   check.check();
@@ -975,6 +975,8 @@ KP_TEST(spec, spec_pvd_latency) {
                                     : frame_of(plain_flow(300 + rng() % 500), length);
       env.send(frame, verdict_word(rng, cls));
     }
+    env.step(2000);
+    env.set_time(env.time_ns() - 1000000);  // a time step in traffic
     env.drain(2000000);
     env.step(30000);  // idle, the scrubber runs
   }
@@ -1036,7 +1038,7 @@ KP_TEST(spec, spec_parse_classes) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   struct Shape {
     unsigned vlans = 0;
     uint16_t type = 0x0800;
@@ -1122,8 +1124,8 @@ KP_TEST(spec, spec_idle_needs_both_tats) {
   Checker check(env);
   check.profile(0, kByte8ns, 1000000);
   check.profile(1, kByte8us, 0);
-  check.klass(1, class_word(false, 0, true, 0, true, false));
-  check.klass(2, class_word(true, 1, false, 0, false, false));
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));
+  check.class_entry(2, class_word(true, 1, false, 0, false, false));
   const std::vector<FlowId> flows = set_flows(3333, 6);
   const uint64_t t0 = start_time(env);
   for (unsigned i = 0; i < 10; ++i) check.send(frame_of(flows[0], 1500), 1, t0);  // TAT B 120 us ahead
@@ -1151,8 +1153,8 @@ KP_TEST(spec, spec_scrub_one_tat_ahead) {
   Checker check(env);
   check.profile(0, kByte8us, 0);  // a pacer with no horizon still holds TAT B ahead
   check.profile(1, kByte8us, 0);
-  check.klass(1, class_word(false, 0, true, 0, true, false));
-  check.klass(2, class_word(true, 1, false, 0, false, false));
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));
+  check.class_entry(2, class_word(true, 1, false, 0, false, false));
   const uint64_t t0 = start_time(env);
   check.send(frame_of(plain_flow(150), 1500), 1, t0);
   check.send(frame_of(plain_flow(151), 1500), 2, t0);
@@ -1181,7 +1183,7 @@ KP_TEST(spec, spec_scrub_margin) {
   Checker check(env);
   check.profile(0, kByte8ns, 0);
   check.profile(15, kByte8ns, 50000);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   auto scrubbed_after = [&](double rate, uint64_t cycles) {
     env.set_time_rate(rate);
     env.step(cycles);
@@ -1217,8 +1219,8 @@ KP_TEST(spec, spec_scrub_count_pairs) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
-  check.klass(2, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(2, class_word(true, 0, false, 0, false, false));
   const std::vector<FlowId> flows = set_flows(777, 5);
   const uint64_t t0 = start_time(env);
   for (unsigned f = 0; f < 5; ++f) check.send(frame_of(flows[f], 100), 1, t0);  // the fifth on pair 1
@@ -1249,7 +1251,7 @@ KP_TEST(spec, spec_scrub_t_ref_waiting) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   const FlowId flow = plain_flow(180);
   uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
@@ -1287,8 +1289,8 @@ KP_TEST(spec, spec_delay_field_limit) {
   const uint32_t slow = time_word(32767, 24);
   env.expect(kp_spec::increment(10923, slow) * 3 == uint64_t(0x3FFFFFFF) * 64, "calculator increment off");
   check.profile(0, slow, 0x3FFFFFFF);
-  check.klass(1, class_word(false, 0, true, 0, true, false));
-  check.klass(2, class_word(true, 0, false, 0, false, true));
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));
+  check.class_entry(2, class_word(true, 0, false, 0, false, true));
   const uint64_t t0 = start_time(env);
   const size_t paced = check.send(frame_of(plain_flow(190), 10923), 1, t0);
   for (unsigned i = 0; i < 4; ++i) check.send(frame_of(plain_flow(190), 10923), 1, t0);
@@ -1307,7 +1309,7 @@ KP_TEST(spec, spec_tag_collision) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   auto changed = [&](const FlowId &flow, uint32_t set_mask, uint32_t set_change) {
     std::array<uint8_t, 38> change{};
     if (!kp_spec::key_change(set_mask, set_change, change)) throw Abort{"no key change found"};
@@ -1348,7 +1350,7 @@ KP_TEST(spec, spec_step_timing) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   const FlowId flow = plain_flow(210);
   const uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
@@ -1385,7 +1387,7 @@ KP_TEST(spec, spec_snapshot_at_verdict) {
   check.profile(1, kByte8ns, 10000);
   const uint32_t policing = class_word(true, 0, false, 0, false, false);
   const uint32_t pacing = class_word(false, 0, true, 1, true, false);
-  check.klass(1, policing);
+  check.class_entry(1, policing);
   const FlowId flow = plain_flow(220);
   const uint64_t t0 = start_time(env);
   check.send(frame_of(flow, 100), 1, t0);
@@ -1423,7 +1425,7 @@ KP_TEST(spec, spec_counter_latency) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   uint64_t t = start_time(env);
   for (unsigned delay = 0; delay <= 6; ++delay) {
     const uint64_t open = env.cycle() + 400;
@@ -1452,7 +1454,7 @@ KP_TEST(spec, spec_keep_fault_record_beat) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
-  check.klass(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
   uint64_t t = start_time(env);
   for (unsigned length : {100u, 200u, 400u}) {
     Frame frame = frame_of(plain_flow(240), length);
@@ -1484,7 +1486,7 @@ KP_TEST(spec, spec_random_bursts) {
     } while (!kp_spec::profile_ok(word, tol));
     check.profile(p, word, tol);
   }
-  for (unsigned c = 0; c < kClasses; ++c) check.klass(c, (uint32_t(rng()) & 0xFFF) | 1u << (4 + 5 * (c & 1)));
+  for (unsigned c = 0; c < kClasses; ++c) check.class_entry(c, (uint32_t(rng()) & 0xFFF) | 1u << (4 + 5 * (c & 1)));
   std::vector<FlowId> flows = set_flows(900, 6);
   const std::vector<FlowId> more = set_flows(901, 6);
   flows.insert(flows.end(), more.begin(), more.end());
