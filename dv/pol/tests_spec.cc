@@ -43,6 +43,27 @@ std::vector<FlowId> set_flows(uint16_t set, unsigned count, uint32_t source = 0x
   return flows;
 }
 
+// count flows in each of the given sets, one pass over candidate flows
+std::vector<std::vector<FlowId>> flows_for_sets(const std::vector<uint16_t> &sets, unsigned count, uint32_t source) {
+  std::vector<std::vector<FlowId>> found(sets.size());
+  std::vector<int> slot(4096, -1);
+  for (size_t i = 0; i < sets.size(); ++i) slot[sets[i]] = int(i);
+  size_t missing = sets.size();
+  FlowId flow;
+  flow.destination = 0xC0A80303;
+  for (uint32_t n = 0; missing && n < 20000000; ++n) {
+    flow.sport = uint16_t(n);
+    flow.source = source + (n >> 16);
+    const kp_spec::Key key = kp_spec::key_of(ipv4_frame(flow, 100), 0, 0);
+    const int index = slot[key.set];
+    if (index < 0 || found[size_t(index)].size() >= count) continue;
+    found[size_t(index)].push_back(flow);
+    if (found[size_t(index)].size() == count) --missing;
+  }
+  if (missing) throw Abort{"flows not found for every set"};
+  return found;
+}
+
 FlowId plain_flow(unsigned index) {
   FlowId flow;
   flow.source = 0x0C000000u + index;
@@ -1539,6 +1560,69 @@ KP_TEST(spec, spec_chained_own_keys) {
     }
   }
   finish_checks(env);
+}
+
+// SCRUBBING: pairs of packets sent as the scrubber reaches their idle way
+KP_TEST(spec, spec_scrub_race_aimed) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 0);
+  check.class_entry(1, class_word(true, 0, false, 0, false, false));
+  auto scrub_count = [&] { return env.read(kRegScrubInv); };
+
+  // Locate the scrubber with one idle way in set 0
+  const FlowId locator = flows_for_sets({0}, 1, 0x0D000001)[0][0];
+  uint64_t t = start_time(env);
+  check.send(frame_of(locator, 64), 1, t);
+  check.check();
+  env.set_time_rate(1.0);
+  env.step(600);
+  env.set_time_rate(0);
+  if (!env.wait_until([&] { return scrub_count() == 1; }, 200000, "the scrubber at set 0")) return;
+
+  // Trials ahead of it: a marker way, then a set of four idle ways one to three sets later
+  const unsigned trials = 64;
+  std::vector<uint16_t> sets;
+  for (unsigned j = 0; j < trials; ++j) {
+    sets.push_back(uint16_t(2000 + 30 * j));
+    sets.push_back(uint16_t(2000 + 30 * j + 1 + j % 3));
+  }
+  const std::vector<std::vector<FlowId>> flows = flows_for_sets(sets, 4, 0x0E000001);
+  t = env.time_ns() + 10;
+  check.moved(t);
+  env.set_time(t);
+  unsigned queued = unsigned(env.figures().packets);
+  for (unsigned j = 0; j < trials; ++j) {
+    check.queue(frame_of(flows[2 * j][0], 64), 1, t);
+    for (unsigned w = 0; w < 4; ++w) check.queue(frame_of(flows[2 * j + 1][w], 64), 1, t);
+    queued += 5;
+  }
+  env.wait_until([&] { return env.figures().packets == queued; }, 20000, "the trial ways");
+  check.check();
+  env.set_time_rate(1.0);
+  env.step(600);
+  env.set_time_rate(0);
+  t = env.time_ns();
+  check.moved(t);
+
+  std::vector<size_t> seconds;
+  uint32_t count = scrub_count();
+  for (unsigned j = 0; j < trials; ++j) {
+    if (!env.wait_until([&] { return scrub_count() > count; }, 60000, "a marker way scrubbed")) break;
+    const FlowId &target = flows[2 * j + 1][j % 4];
+    env.step(j % 7);
+    check.queue(frame_of(target, 64), 1, t);
+    env.step(2 * (j / 16));
+    seconds.push_back(check.queue(frame_of(target, 64), 1, t));
+    env.step(150);
+    count = scrub_count();
+  }
+  check.check();
+  for (size_t i = 0; i < seconds.size(); ++i)
+    check.expect_colour(seconds[i], kp_spec::red, "second packet of the pair meets the first's debt");
+  env.expect(seconds.size() == trials, "%zu of %u trials ran", seconds.size(), trials);
+  env.note("SCRUB_INV %u after the trials", scrub_count());
+  check.check_counters(0);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
