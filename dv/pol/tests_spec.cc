@@ -43,7 +43,7 @@ std::vector<FlowId> set_flows(uint16_t set, unsigned count, uint32_t source = 0x
   return flows;
 }
 
-// count flows in each of the given sets, one pass over candidate flows
+// Flows of several sets, found in one pass
 std::vector<std::vector<FlowId>> flows_for_sets(const std::vector<uint16_t> &sets, unsigned count, uint32_t source) {
   std::vector<std::vector<FlowId>> found(sets.size());
   std::vector<int> slot(4096, -1);
