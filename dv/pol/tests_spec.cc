@@ -1027,6 +1027,36 @@ KP_TEST(spec, spec_stalls_in_sweep) {
   env.check_counters();
 }
 
+// SWEEP: s_pkt stays not ready while STATUS.INIT_DONE reads low
+KP_TEST(spec, spec_ready_after_sweep) {
+  env.set_chained(false);
+  for (unsigned life = 0; life < 2; ++life) {
+    if (life) {
+      env.reset(6);
+      env.clear_figures();
+    }
+    env.step(life);  // reads in the other cycle parity
+    std::vector<unsigned> reads;
+    for (unsigned i = 0; i < 5000; ++i) reads.push_back(env.post(false, kRegStatus));
+    env.send(frame_of(plain_flow(145), 100), verdict_word(env.rng(), 0));
+    env.wait_until([&] { return env.apb_idle(); }, 20000, "the STATUS reads");
+    uint64_t low = 0, high = 0;
+    for (unsigned handle : reads) {
+      const ApbResult result = env.posted(handle);
+      if (!(result.data & kStatusInitDone)) low = result.cycle;
+      if ((result.data & kStatusInitDone) && !high) high = result.cycle;
+    }
+    const uint64_t accepted = env.figures().first_accept;
+    env.note("life %u: INIT_DONE read low in cycle %llu and high in %llu, first beat taken in %llu", life,
+             (unsigned long long)low, (unsigned long long)high, (unsigned long long)accepted);
+    env.expect(high && accepted, "INIT_DONE or the first beat not seen");
+    env.expect(accepted > low, "first beat taken in cycle %llu, STATUS.INIT_DONE read low in cycle %llu",
+               (unsigned long long)accepted, (unsigned long long)low);
+    env.start();
+    env.drain();
+  }
+}
+
 // TIME STEPS after reset: jumps at cycles around the release of rst_ni
 KP_TEST(spec, spec_step_after_reset) {
   const int offsets[] = {-2, 0, 3, 4, 8, 300};
