@@ -106,7 +106,7 @@ class Checker {
     last_ = time_ns;
     expected_.push_back(serial_.meter(bytes, frame.port, verdict, time_ns, keep_fault));
     times_.push_back(time_ns);
-    if (queued)
+    if (queued_)
       env_.send(frame, verdict);
     else
       send_at(env_, frame, verdict, time_ns);
@@ -115,9 +115,9 @@ class Checker {
 
   // Without waiting for the first beat; time must be frozen at time_ns
   size_t queue(const Frame &frame, unsigned cls, uint64_t time_ns) {
-    queued = true;
+    queued_ = true;
     const size_t index = send(frame, cls, time_ns);
-    queued = false;
+    queued_ = false;
     return index;
   }
 
@@ -211,7 +211,7 @@ class Checker {
   std::vector<Outcome> expected_;
   std::vector<uint64_t> times_;
   uint64_t last_ = 0;
-  bool queued = false;
+  bool queued_ = false;
 };
 
 uint64_t start_time(Env &env) { return env.time_ns() + 1000; }
