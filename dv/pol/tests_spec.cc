@@ -650,7 +650,7 @@ KP_TEST(spec, spec_regs_access) {
   };
 
   // Reset values
-  read_ok(kRegId, 0x4B500100);
+  read_ok(kRegId, 0x4B500101);
   read_ok(kRegCtrl, 0);
   read_ok(kRegStatus, 1);
   read_ok(kRegMaxTol, 0);
@@ -668,7 +668,7 @@ KP_TEST(spec, spec_regs_access) {
   for (unsigned addr : {0x001u, 0x006u, 0x043u, 0x081u, 0x086u, 0x10Du, 0x13Fu}) read_err(uint16_t(addr));
   for (unsigned addr : {0x000u, 0x008u, 0x00Cu, 0x100u, 0x118u, 0x12Cu, 0x13Cu, 0x020u, 0x140u, 0x041u})
     env.expect(env.write(uint16_t(addr), 0xFFFFFFFF), "write 0x%03x without PSLVERR", addr);
-  read_ok(kRegId, 0x4B500100);
+  read_ok(kRegId, 0x4B500101);
   read_ok(kRegPktsGreen, 0);
   read_ok(kRegPvdOut, 0);
 
