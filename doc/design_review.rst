@@ -304,8 +304,10 @@ more cases.
      - ``t_ref`` is taken in the cycle the visit issues.
      - ``e2_stall_with_scrub``; ``make model``
 
-A review of the engine's RTL against its specification, before release, found
-the cases below. Each has a directed test that failed before the fix.
+A review of the engine's RTL against its specification, before release, and
+a set of top-level tests written from the specification alone, without the
+RTL or the reference model, found the cases below. Each has a directed test
+that failed before the fix.
 
 .. list-table::
    :header-rows: 1
@@ -323,8 +325,8 @@ the cases below. Each has a directed test that failed before the fix.
        added the field as a number.
      - minor
      - The register file adds the two flags.
-     - ``scrub_inv_counts_contexts``; ``make test-pol-regs``
-       (scrub invalidation flags)
+     - ``scrub_inv_counts_contexts``, ``spec_scrub_count_pairs``;
+       ``make test-pol-regs`` (scrub invalidation flags)
    * - R2
      - Saturated frames while ``m_pvd`` is held. ``LEN_SAT`` counted each
        frame when its record formed in the join, so a read showed frames
@@ -335,3 +337,12 @@ the cases below. Each has a directed test that failed before the fix.
        join no longer drives it.
      - ``len_sat_counts_at_metering``; ``make test-pol-pipe`` (``len_sat``
        events against the reference)
+   * - R3
+     - ``STATUS`` lags the readies by a cycle. ``s_pkt`` takes its first beat
+       in the cycle in which ``STATUS`` still reads ``INIT_DONE`` low, and
+       after a time step a first beat is held in a cycle in which
+       ``STEP_BUSY`` still reads low. The register file registered both
+       status inputs.
+     - minor
+     - ``STATUS`` reads both bits straight from the pipe's registers.
+     - ``spec_ready_after_sweep``, ``spec_step_timing``

@@ -114,8 +114,6 @@ module kt_pol_regs
 
   logic                              port_mode_q;
   logic                              key_v6_q;
-  logic                              init_done_q;
-  logic                              step_busy_q;
   kp_class_map_t                     class_q;
   kp_profile_set_t                   prof_q;
 
@@ -389,17 +387,14 @@ module kt_pol_regs
   // ---------------------------------------------------------------------------
   // STATUS AND COUNTERS
   // ---------------------------------------------------------------------------
-  // Inputs are registered, so no APB response depends on another unit in the
-  // same cycle.
+  // Events are registered before they are counted. The status bits are read
+  // as they come, because STATUS must change in the same cycle as the readies
+  // that it describes, and both come straight from registers of the pipe.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      step_busy_q <= 1'b0;
-      evt_q       <= '0;
+      evt_q <= '0;
     end else begin
-      init_done_q <= init_done_i;
-      step_busy_q <= step_busy_i;
-      evt_q       <= evt_i;
+      evt_q <= evt_i;
     end
   end
 
@@ -455,8 +450,8 @@ module kt_pol_regs
       rdata[CtrlKeyV6Bit]    = key_v6_q;
     end
     if (sel_status) begin
-      rdata[StInitDone] = init_done_q;
-      rdata[StStepBusy] = step_busy_q;
+      rdata[StInitDone] = init_done_i;
+      rdata[StStepBusy] = step_busy_i;
     end
     if (sel_max_tol) begin
       rdata[KP_TOL_W-1:0] = max_tol_o;
