@@ -245,8 +245,10 @@ The step is detected in the cycle after ``time_ns_i`` jumps, and first beats
 are held from the cycle after that. A first beat accepted in the cycle of the
 jump or the next has the new time but is metered in phase 1 against the old
 table, so its outcome can differ from serial application by whether the
-scrubber had visited its context. A time step detected while one is handled is counted and has no other
-effect. No step is detected in the first two cycles after reset.
+scrubber had visited its context. A time step detected while one is handled
+is counted and has no other effect. A jump into one of the first three cycles
+with ``rst_ni`` high is not a step, because the engine's reset synchronizer
+and the registered time input must both have filled.
 
 Extended verdict
 ----------------

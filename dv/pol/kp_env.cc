@@ -635,7 +635,7 @@ void Env::sample() {
     ++maybe_[kp::kTimeSteps];
   }
   time_prev_ = time_ns_;
-  time_prev_valid_ = cycle_ > release_cycle_;
+  time_prev_valid_ = cycle_ > release_cycle_ + 1;
 
   // Engine s_vrd
   const bool vrd_valid = dut.mon_vrd_tvalid_o;

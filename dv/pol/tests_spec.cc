@@ -1059,7 +1059,7 @@ KP_TEST(spec, spec_ready_after_sweep) {
 
 // TIME STEPS after reset: jumps at cycles around the release of rst_ni
 KP_TEST(spec, spec_step_after_reset) {
-  const int offsets[] = {-2, 0, 3, 4, 8, 300};
+  const int offsets[] = {-2, 0, 1, 2, 3, 4, 8, 300};
   const uint64_t base = 5000000000ull;
   for (int offset : offsets) {
     env.assert_reset();
