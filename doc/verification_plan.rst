@@ -551,6 +551,76 @@ Engine tests by feature
      - Random traffic, classes, backpressure, writes and resets in mid-traffic,
        driven directly and behind ``kt_top``.
 
+Tests from the specification
+----------------------------
+
+The ``spec`` group (``dv/pol/tests_spec.cc``) was written from the engine
+specification and the top's ports alone, without the RTL or the reference
+model. Its expected values come from a calculator of its own
+(``dv/pol/kp_spec_calc.cc``), which holds both CRCs, the frame parser and
+key, the increment and its rounding, the profile range check, the 46-bit TAT
+arithmetic, serial metering without scrubbing and the counters. Frames are
+sent with the arrival time frozen, so every expected outcome is exact, and the
+harness still checks every packet against the reference model as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Tests
+     - What they check
+   * - ``spec_increment_rounding``, ``spec_increment_limit``,
+       ``spec_conform_boundary``, ``spec_pacer_boundary``,
+       ``spec_delay_field_limit``
+     - Rounding ties of the increment, the largest increment, conformance at
+       ``d = tau * 64`` and one TAT unit past it, the horizon, and the largest
+       delay, tolerance and horizon.
+   * - ``spec_drops_and_updates``, ``spec_flow_across_classes``,
+       ``spec_snapshot_at_verdict``
+     - Which meter a pace drop, a red drop and a yellow packet update, one
+       flow's TATs across classes, and the class entry and profile of the
+       verdict's acceptance.
+   * - ``spec_hit_over_invalid_way``, ``spec_idle_needs_both_tats``,
+       ``spec_shared_pair_common``, ``spec_tag_collision``
+     - The lookup order, idle ways, shared pairs per class, and keys that
+       collide on set and tag.
+   * - ``spec_key_modes``, ``spec_parse_classes``, ``spec_length_rules``,
+       ``spec_keep_fault_record_beat``, ``spec_chained_own_keys``
+     - Port and IP modes of the key, 21 frame shapes, lengths around
+       saturation and keep faults, and the engine's own key behind ``kt_top``.
+   * - ``spec_time_step_threshold``, ``spec_step_mid_frame``,
+       ``spec_step_timing``, ``spec_step_after_reset``,
+       ``spec_debt_across_wrap``
+     - Steps at exactly 2^29 ns and one past it, a step in mid-frame, the
+       cycles of detection, hold and ``STEP_BUSY``, jumps in each of the
+       first cycles after reset, and debt carried across 2^40 ns.
+   * - ``spec_scrub_one_tat_ahead``, ``spec_scrub_margin``,
+       ``spec_scrub_count_pairs``, ``spec_scrub_t_ref_waiting``,
+       ``spec_scrub_under_stall``, ``spec_scrub_race_aimed``
+     - Exact ``SCRUB_INV`` counts around the margin of the largest
+       tolerance, ``t_ref`` while a frame or a record waits, a long
+       ``m_pvd`` stall, and packets aimed at the visit of their idle way.
+   * - ``spec_regs_access``, ``spec_profile_shadow``, ``spec_max_tol``,
+       ``spec_counter_timing``, ``spec_counter_latency``,
+       ``spec_stalls_in_sweep``, ``spec_ready_after_sweep``
+     - The register map, the profile shadow and range limits, ``MAX_TOL``,
+       when each counter counts and within four cycles, ``IN_STALLS`` outside
+       the sweep, and readies against ``STATUS.INIT_DONE``.
+   * - ``spec_pvd_layout``, ``spec_pvd_latency``, ``spec_reset_under_traffic``,
+       ``spec_random_serial``, ``spec_random_bursts``
+     - The extended-verdict layout, the 16-cycle latency, reset in traffic,
+       and random traffic against the calculator.
+
+The ``review`` group (``dv/pol/tests_review.cc``) holds the tests of a review
+of the RTL: ``scrub_inv_counts_contexts``, ``len_sat_counts_at_metering`` and
+``mixed_scrub_commit_step`` (scrubbing with tolerance commits, ``m_pvd``
+stalls, saturated frames, early verdicts, backward steps and counter reads).
+The faults these two groups found are R1 to R3 of the design review.
+
+Not in the suite: a wrap of the 32-bit byte counters, which a single run
+showed correct (262,200 frames of 16,383 bytes, about 22 minutes), and the
+2^38 ns limit on waits, which simulation cannot reach.
+
 Engine unit testbenches
 -----------------------
 
