@@ -53,10 +53,10 @@ gate-test: $(GATE_TOP_BIN) $(GATE_POL_BIN) $(TOP_PCAPS)/.done
 	$(GATE_POL_BIN) $(POL_RUN_FLAGS) --out-dir $(GATE_BUILD)/run-pol $(GATE_POL_TESTS)
 
 # RESET FROM X
-gate-reset-x: $(GATE_NETLIST) $(GATE_POL_NETLIST) $(GATE_RAM) $(ROOT)/dv/gate/tb_reset_x.sv \
-  $(ROOT)/dv/gate/tb_pol_reset_x.sv | gate-cells
+gate-reset-x: $(GATE_NETLIST) $(GATE_POL_NETLIST) $(GATE_RAM) $(wildcard $(ROOT)/dv/gate/*.sv*) \
+  | gate-cells
 	mkdir -p $(GATE_BUILD)/reset-x $(GATE_BUILD)/pol-reset-x
-	cd $(GATE_BUILD)/reset-x && $(SIM) $(GATE_SIM_FLAGS) $(GATE_CELLS) $(GATE_RAM) $(GATE_NETLIST) \
-	  $(ROOT)/dv/gate/tb_reset_x.sv --top tb --seed $(SEED)
-	cd $(GATE_BUILD)/pol-reset-x && $(SIM) $(GATE_SIM_FLAGS) $(GATE_CELLS) $(GATE_RAM) \
+	cd $(GATE_BUILD)/reset-x && $(SIM) $(GATE_SIM_FLAGS) -I$(ROOT)/dv/gate $(GATE_CELLS) $(GATE_RAM) \
+	  $(GATE_NETLIST) $(ROOT)/dv/gate/tb_reset_x.sv --top tb --seed $(SEED)
+	cd $(GATE_BUILD)/pol-reset-x && $(SIM) $(GATE_SIM_FLAGS) -I$(ROOT)/dv/gate $(GATE_CELLS) $(GATE_RAM) \
 	  $(GATE_POL_NETLIST) $(ROOT)/dv/gate/tb_pol_reset_x.sv --top tb_pol_reset_x --seed $(SEED)
