@@ -53,18 +53,8 @@ module tb_pol_regs;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                              clk = 1'b0;
-  logic                              rst_n = 1'b0;
-  logic            [           11:0] paddr = '0;
-  logic                              psel = 1'b0;
-  logic                              penable = 1'b0;
-  logic                              pwrite = 1'b0;
-  logic            [           31:0] pwdata = '0;
-  logic            [            3:0] pstrb = '0;
-  logic            [            2:0] pprot = '0;
-  logic            [           31:0] prdata;
-  logic                              pready;
-  logic                              pslverr;
+  `include "apb_driver.svh"
+
   kp_cfg_t                           cfg;
   kp_class_map_t                     class_map;
   kp_profile_set_t                   profiles;
@@ -72,8 +62,6 @@ module tb_pol_regs;
   logic                              init_done = 1'b0;
   logic                              step_busy = 1'b0;
   kp_evt_t                           evt = '0;
-
-  always #5 clk = !clk;
 
   kt_pol_regs u_dut (
       .clk_i      (clk),
@@ -112,10 +100,6 @@ module tb_pol_regs;
   bit          lat_ok      [1:CntLatencyMax];
   longint      cyc = 0;
   longint      last_commit = -1000;
-
-  logic        pend_wr = 1'b0;
-  logic [11:0] pend_addr;
-  logic [31:0] pend_data;
 
   int          n_pass = 0;
   int          n_fail = 0;
@@ -306,91 +290,17 @@ module tb_pol_regs;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // APB DRIVER
-  // ---------------------------------------------------------------------------
-  task automatic step(input int n = 1);
-    repeat (n) begin
-      @(posedge clk);
-      #1;
+  // Data read back: counters within their latency, MAX_TOL once it follows
+  function automatic void check_response(input logic [11:0] a, input bit wr, input logic [31:0] d,
+                                         input logic [3:0] strb, input bit e_err);
+    if (wr || e_err) return;
+    if (is_cnt(a)) begin
+      check_counter(int'(a[5:2]), prdata);
+    end else if (!(a == MAX_TOL && cyc - last_commit < MaxTolCycles)) begin
+      check(prdata === exp_read(a), $sformatf(
+            "read 0x%03h got 0x%08h expected 0x%08h", a, prdata, exp_read(a)));
     end
-  endtask
-
-  // Called 1 ns after an edge, returns 1 ns after the edge that ends the access
-  task automatic apb(input logic [11:0] a, input bit wr, input logic [31:0] d,
-                     input logic [3:0] strb, output logic [31:0] rd, output bit err);
-    bit e_err;
-    paddr   = a;
-    pwrite  = wr;
-    pwdata  = wr ? d : 32'h0;
-    pstrb   = wr ? strb : 4'h0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    step();
-    penable = 1'b1;
-    forever begin
-      #7;
-      if (pready === 1'b1) break;
-      @(posedge clk);
-      #1;
-    end
-    e_err = exp_err(a, wr, d, strb);
-    rd    = prdata;
-    err   = pslverr;
-    check(pslverr === e_err, $sformatf("pslverr %0b for %s 0x%03h data 0x%08h strb %h", pslverr,
-                                       wr ? "write" : "read", a, d, strb));
-    if (!wr && !e_err) begin
-      if (is_cnt(a)) begin
-        check_counter(int'(a[5:2]), prdata);
-      end else if (!(a == MAX_TOL && cyc - last_commit < MaxTolCycles)) begin
-        check(prdata === exp_read(a), $sformatf(
-              "read 0x%03h got 0x%08h expected 0x%08h", a, prdata, exp_read(a)));
-      end
-    end
-    if (wr && !e_err) begin
-      pend_wr   = 1'b1;
-      pend_addr = a;
-      pend_data = d;
-    end
-    step();
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic rd(input logic [11:0] a, output logic [31:0] data);
-    bit err;
-    apb(a, 1'b0, '0, 4'h0, data, err);
-  endtask
-
-  task automatic wr(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb = 4'hF);
-    logic [31:0] unused;
-    bit err;
-    apb(a, 1'b1, d, strb, unused, err);
-  endtask
-
-  // Directed forms that also compare with a value stated in the test
-  task automatic rd_is(input logic [11:0] a, input logic [31:0] expect_value);
-    logic [31:0] data;
-    bit err;
-    apb(a, 1'b0, '0, 4'h0, data, err);
-    check(!err && data === expect_value, $sformatf(
-          "read 0x%03h = 0x%08h, stated 0x%08h", a, data, expect_value));
-  endtask
-
-  task automatic wr_is(input logic [11:0] a, input logic [31:0] d, input bit expect_err,
-                       input logic [3:0] strb = 4'hF);
-    logic [31:0] data;
-    bit err;
-    apb(a, 1'b1, d, strb, data, err);
-    check(err == expect_err, $sformatf(
-          "write 0x%03h 0x%08h strb %h: pslverr %0b, stated %0b", a, d, strb, err, expect_err));
-  endtask
-
-  task automatic reset_block(input int cycles = 3);
-    rst_n = 1'b0;
-    step(cycles);
-    rst_n = 1'b1;
-  endtask
+  endfunction
 
   function automatic kp_evt_t random_evt(input int density);
     kp_evt_t e = '0;

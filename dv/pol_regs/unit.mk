@@ -2,7 +2,7 @@
 POL_REGS_DIR := $(ROOT)/dv/pol_regs
 POL_REGS_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_pol_regs.sv \
   $(POL_REGS_DIR)/tb_pol_regs.sv
-POL_REGS_OPTS := --timescale 1ns/100ps +incdir+$(ROOT)/rtl
+POL_REGS_OPTS := --timescale 1ns/100ps +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common
 
 .PHONY: test-pol-regs test-pol-regs-vl
 UNIT_TESTS += test-pol-regs test-pol-regs-vl
@@ -12,7 +12,8 @@ test-pol-regs:
 	cd $(BUILD)/pol_regs && $(SIM) $(POL_REGS_OPTS) $(POL_REGS_SRCS) --top tb_pol_regs \
 	  --seed $(SEED) +seed=$(SEED)
 
-$(BUILD)/pol_regs-vl/Vtb_pol_regs: $(POL_REGS_SRCS) $(ROOT)/rtl/kt_assert.svh
+$(BUILD)/pol_regs-vl/Vtb_pol_regs: $(POL_REGS_SRCS) $(ROOT)/rtl/kt_assert.svh \
+  $(ROOT)/dv/common/apb_driver.svh
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 3 $(POL_REGS_OPTS) $(POL_REGS_SRCS) \
 	  --top-module tb_pol_regs -Mdir $(BUILD)/pol_regs-vl
 

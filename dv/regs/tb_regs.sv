@@ -46,18 +46,8 @@ module tb;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
-  logic     [             11:0] paddr = '0;
-  logic                         psel = 1'b0;
-  logic                         penable = 1'b0;
-  logic                         pwrite = 1'b0;
-  logic     [             31:0] pwdata = '0;
-  logic     [              3:0] pstrb = '0;
-  logic     [              2:0] pprot = '0;
-  logic     [             31:0] prdata;
-  logic                         pready;
-  logic                         pslverr;
+  `include "apb_driver.svh"
+
   kt_cfg_t                      cfg;
   logic     [             31:0] age_timeout;
   logic     [             31:0] age_interval;
@@ -79,8 +69,6 @@ module tb;
   logic                         node_rbank;
   logic     [KT_NODE_IDX_W-1:0] node_ridx;
   kt_node_t                     node_rdata;
-
-  always #5 clk = !clk;
 
   kt_regs u_dut (
       .clk_i         (clk),
@@ -148,11 +136,6 @@ module tb;
   int          m_flushes;
   logic [31:0] m_node           [     2] [256];
   logic        m_node_known     [     2] [256];
-
-  // Write accepted in the current access phase, applied at the edge
-  logic        pend_wr = 1'b0;
-  logic [11:0] pend_addr;
-  logic [31:0] pend_data;
 
   int          n_pass = 0;
   int          n_fail = 0;
@@ -374,44 +357,11 @@ module tb;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // APB DRIVER
-  // ---------------------------------------------------------------------------
-  task automatic step(input int n = 1);
-    repeat (n) begin
-      @(posedge clk);
-      #1;
-    end
-  endtask
-
-  // Called 1 ns after an edge, returns 1 ns after the edge that ends the access
-  task automatic apb(input logic [11:0] a, input bit wr, input logic [31:0] d,
-                     input logic [3:0] strb, output logic [31:0] rd, output bit err);
-    bit          e_err;
+  // Data read back, and the node ports, as the model has them
+  function automatic void check_response(input logic [11:0] a, input bit wr, input logic [31:0] d,
+                                         input logic [3:0] strb, input bit e_err);
     logic [31:0] e_rd;
-    paddr   = a;
-    pwrite  = wr;
-    pwdata  = wr ? d : 32'h0;
-    pstrb   = wr ? strb : 4'h0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    step();
-    penable = 1'b1;
-    forever begin
-      #7;
-      if (pready === 1'b1) break;
-      @(posedge clk);
-      #1;
-    end
-
-    e_err = exp_err(a, wr, d, strb);
-    e_rd  = exp_read(a);
-    rd    = prdata;
-    err   = pslverr;
-    check(
-        pslverr === e_err, $sformatf(
-        "pslverr %0b for %s 0x%03h data 0x%08h strb %h", pslverr, wr ? "write" : "read", a, d, strb
-        ));
+    e_rd = exp_read(a);
     if (!wr && !e_err && !(is_node(a) && !m_node_known[!m_active][node_of(a)])) begin
       check(prdata === e_rd, $sformatf("read 0x%03h got 0x%08h expected 0x%08h", a, prdata, e_rd));
     end
@@ -425,44 +375,7 @@ module tb;
       check(node_wdata.leaf === d[31] && node_wdata.fsel === d[19:16] && node_wdata.thr === d[15:0],
             "node write data");
     end
-    if (wr && !e_err) begin
-      pend_wr   = 1'b1;
-      pend_addr = a;
-      pend_data = d;
-    end
-    step();
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic rd(input logic [11:0] a, output logic [31:0] data);
-    bit err;
-    apb(a, 1'b0, '0, 4'h0, data, err);
-  endtask
-
-  task automatic wr(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb = 4'hF);
-    logic [31:0] unused;
-    bit err;
-    apb(a, 1'b1, d, strb, unused, err);
-  endtask
-
-  // Directed forms that also compare with a value stated in the test
-  task automatic rd_is(input logic [11:0] a, input logic [31:0] expect_value);
-    logic [31:0] data;
-    bit err;
-    apb(a, 1'b0, '0, 4'h0, data, err);
-    check(!err && data === expect_value, $sformatf(
-          "read 0x%03h = 0x%08h, stated 0x%08h", a, data, expect_value));
-  endtask
-
-  task automatic wr_is(input logic [11:0] a, input logic [31:0] d, input bit expect_err,
-                       input logic [3:0] strb = 4'hF);
-    logic [31:0] data;
-    bit err;
-    apb(a, 1'b1, d, strb, data, err);
-    check(err == expect_err, $sformatf(
-          "write 0x%03h 0x%08h strb %h: pslverr %0b, stated %0b", a, d, strb, err, expect_err));
-  endtask
+  endfunction
 
   task automatic rd_err(input logic [11:0] a);
     logic [31:0] data;
@@ -474,12 +387,6 @@ module tb;
   // ---------------------------------------------------------------------------
   // STIMULUS HELPERS
   // ---------------------------------------------------------------------------
-  task automatic reset_block(input int cycles = 3);
-    rst_n = 1'b0;
-    step(cycles);
-    rst_n = 1'b1;
-  endtask
-
   task automatic pulse_evt(input kt_evt_t e, input int n = 1);
     evt = e;
     step(n);
