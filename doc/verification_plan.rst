@@ -483,6 +483,8 @@ against the model, the hold rules of both output streams, that no input ready
 follows its valid, and every APB read and PSLVERR of the engine. Counter reads
 in traffic must lie within the events of the last five cycles. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
+The test runner, the registry, the error log and the seeding are shared with
+the top-level harness (``dv/common``).
 
 ``make test-pol`` runs the tests in the simulator and ``make test-pol-vl`` in
 Verilator, both with ``POL_TESTS`` to select a test or a group. The groups

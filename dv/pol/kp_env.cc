@@ -12,21 +12,8 @@ namespace kp_tb {
 
 namespace {
 
-constexpr double kWireBitsPerCycle = 100e9 / 480e6;
-constexpr unsigned kWireOverheadBytes = 24;  // preamble, start, gap and FCS
 constexpr uint64_t kStepLimit = uint64_t(1) << 29;
 constexpr unsigned kSettleCycles = 8;
-
-uint64_t hash_name(const std::string &name) {
-  uint64_t hash = 1469598103934665603ull;
-  for (char c : name) hash = (hash ^ uint8_t(c)) * 1099511628211ull;
-  return hash;
-}
-
-double wire_cycles(const Frame &frame) {
-  const size_t bytes = std::max<size_t>(frame.bytes.size(), 60) + kWireOverheadBytes;
-  return double(bytes * 8) / kWireBitsPerCycle;
-}
 
 unsigned kept_lanes(uint32_t keep) {
   unsigned lanes = 0;
@@ -35,11 +22,6 @@ unsigned kept_lanes(uint32_t keep) {
 }
 
 }  // namespace
-
-std::vector<TestCase> &registry() {
-  static std::vector<TestCase> tests;
-  return tests;
-}
 
 // SOURCE
 void Source::clear() {
@@ -78,7 +60,7 @@ bool Source::offer(uint64_t cycle, std::mt19937_64 &rng, Beat &beat) {
     }
     if (pacing_ == Pacing::line_rate) {
       if (double(cycle) + 1e-9 < next_start_) return false;
-      next_start_ += wire_cycles(queue_.front());
+      next_start_ += harness::wire_cycles(queue_.front().bytes.size());
     }
     frame_ = std::move(queue_.front());
     queue_.pop_front();
@@ -87,16 +69,7 @@ bool Source::offer(uint64_t cycle, std::mt19937_64 &rng, Beat &beat) {
   }
 
   // Lanes past the end of the frame carry junk, which m_pkt must pass unchanged
-  const size_t base = size_t(beat_) * 32;
-  for (unsigned word = 0; word < 8; ++word) {
-    uint32_t value = 0;
-    for (unsigned lane = 0; lane < 4; ++lane) {
-      const size_t index = base + word * 4 + lane;
-      const uint8_t byte = index < frame_.bytes.size() ? frame_.bytes[index] : uint8_t(rng());
-      value |= uint32_t(byte) << (8 * lane);
-    }
-    current_.data[word] = value;
-  }
+  harness::beat_words(frame_.bytes, beat_, rng, current_.data);
   current_.keep = int(beat_) == frame_.keep_beat ? frame_.keep_value : tb::legal_keep(frame_, beat_);
   current_.user = beat_ == 0 ? frame_.port : uint8_t(rng() & 3);
   current_.last = beat_ + 1 == frame_.beats();
@@ -146,11 +119,10 @@ struct ApbPort {
 
 // CONSTRUCTION
 Env::Env(const Options &options)
-    : options_(options), rng_(options.seed * 0x9E3779B97F4A7C15ull ^ hash_name(options.test_name)) {
-  context_ = std::make_unique<VerilatedContext>();
-  context_->randReset(2);
-  context_->randSeed(int(rng_() & 0x7FFFFFFF));
-  context_->fatalOnError(true);
+    : harness::Log(cycle_, options.error_limit),
+      options_(options),
+      rng_(harness::test_seed(options.seed, options.test_name)) {
+  context_ = harness::new_context(rng_);
   dut_ = std::make_unique<Vkp_tb_chain>(context_.get(), "tb");
   engine_apb_ = std::make_unique<ApbPort>();
   trace_ = std::getenv("KP_TRACE") != nullptr;
@@ -172,42 +144,8 @@ Env::~Env() {
 }
 
 // RESULT
-void Env::error(const char *format, ...) {
-  ++errors_;
-  if (errors_ > options_.error_limit) {
-    if (errors_ == options_.error_limit + 1) std::printf("ERROR further errors not printed\n");
-    return;
-  }
-  va_list args;
-  va_start(args, format);
-  std::printf("ERROR cycle %llu: ", (unsigned long long)cycle_);
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-}
-
-void Env::note(const char *format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::printf("note: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-}
-
-bool Env::expect(bool condition, const char *format, ...) {
-  if (condition) return true;
-  va_list args;
-  va_start(args, format);
-  char text[1024];
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  error("%s", text);
-  return false;
-}
-
 void Env::figure(const std::string &name, double value, const char *unit) {
-  std::printf("figure: %-40s %14.3f %s\n", name.c_str(), value, unit);
+  std::printf("figure: %s: %-40s %14.3f %s\n", options_.test_name.c_str(), name.c_str(), value, unit);
 }
 
 // CLOCK
@@ -229,15 +167,7 @@ void Env::step(uint64_t cycles) {
 }
 
 bool Env::wait_until(const std::function<bool()> &predicate, uint64_t timeout, const std::string &what) {
-  const uint64_t end = cycle_ + timeout;
-  while (!predicate()) {
-    if (cycle_ >= end) {
-      error("timed out after %llu cycles waiting for %s", (unsigned long long)timeout, what.c_str());
-      return false;
-    }
-    step();
-  }
-  return true;
+  return harness::wait_until(*this, predicate, timeout, what);
 }
 
 // RESET
@@ -422,24 +352,6 @@ void Env::finish() {
 }
 
 // DRIVE
-bool Env::ready_now(const Ready &ready) {
-  switch (ready.kind) {
-    case Ready::Kind::always:
-      return true;
-    case Ready::Kind::never:
-      return false;
-    case Ready::Kind::random:
-      return std::uniform_real_distribution<double>(0, 1)(rng_) < ready.probability;
-    case Ready::Kind::stalls: {
-      const uint64_t period = uint64_t(ready.on) + ready.off;
-      return period == 0 || (cycle_ % period) < ready.on;
-    }
-    case Ready::Kind::custom:
-      return ready.custom(cycle_);
-  }
-  return true;
-}
-
 void Env::apb_drive(ApbPort &port) {
   if (port.state == ApbPort::State::idle && !port.queue.empty() && rst_n_) {
     port.op = port.queue.front();
@@ -465,9 +377,9 @@ void Env::drive() {
   dut.time_ns_i = time_ns_;
 
   // Sinks
-  pkt_ready_ = ready_now(ready_pkt_);
-  pvd_ready_ = ready_now(ready_pvd_);
-  exp_ready_ = ready_now(ready_exp_);
+  pkt_ready_ = harness::ready_now(ready_pkt_, cycle_, rng_);
+  pvd_ready_ = harness::ready_now(ready_pvd_, cycle_, rng_);
+  exp_ready_ = harness::ready_now(ready_exp_, cycle_, rng_);
   dut.m_pkt_tready_i = pkt_ready_;
   dut.m_pvd_tready_i = pvd_ready_;
   dut.m_exp_tready_i = exp_ready_;

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/harness.h"
 #include "kp_frames.h"
 #include "kp_model.h"
 #include "tb_pcap.h"
@@ -29,28 +30,8 @@ struct Options {
   unsigned error_limit = 40;
 };
 
-struct Abort {
-  std::string reason;
-};
-
-// READY PATTERNS
-struct Ready {
-  enum class Kind { always, never, random, stalls, custom } kind = Kind::always;
-  double probability = 1.0;
-  unsigned on = 0;
-  unsigned off = 0;
-  std::function<bool(uint64_t)> custom;
-
-  static Ready always() { return {}; }
-  static Ready never() { return {Kind::never}; }
-  static Ready random(double probability) { return {Kind::random, probability}; }
-  static Ready stalls(unsigned on, unsigned off) { return {Kind::stalls, 1.0, on, off}; }
-  static Ready by(std::function<bool(uint64_t)> function) {
-    Ready ready{Kind::custom};
-    ready.custom = std::move(function);
-    return ready;
-  }
-};
+using Abort = harness::Abort;
+using Ready = harness::Ready;
 
 enum class Pacing { back_to_back, line_rate, random_gaps };
 
@@ -115,7 +96,7 @@ struct Figures {
   uint64_t last_accept = 0;
 };
 
-class Env {
+class Env : public harness::Log {
  public:
   explicit Env(const Options &options);
   ~Env();
@@ -191,10 +172,6 @@ class Env {
   void figure(const std::string &name, double value, const char *unit = "");
 
   // RESULT
-  void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
-  bool expect(bool condition, const char *format, ...) __attribute__((format(printf, 3, 4)));
-  unsigned errors() const { return errors_; }
   kp::Engine &model() { return model_; }
   std::mt19937_64 &rng() { return rng_; }
   void finish();
@@ -221,7 +198,6 @@ class Env {
   void check_ready_independent();
   void apb_drive(ApbPort &port);
   bool apb_sample(ApbPort &port, bool engine);
-  bool ready_now(const Ready &ready);
   void check_stable();
 
   Options options_;
@@ -231,7 +207,6 @@ class Env {
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 3000000;
-  unsigned errors_ = 0;
   bool chained_ = true;
   bool trace_ = false;  // KP_TRACE set: first beats and extended verdicts printed
 
@@ -311,19 +286,9 @@ class Env {
 };
 
 // TEST REGISTRY
-struct TestCase {
-  std::string name;
-  std::string group;
-  std::function<void(Env &)> body;
-};
-
-std::vector<TestCase> &registry();
-
-struct Registration {
-  Registration(const char *name, const char *group, void (*body)(Env &)) {
-    registry().push_back({name, group, body});
-  }
-};
+using TestCase = harness::TestCase<Env>;
+using Registration = harness::Registration<Env>;
+inline std::vector<TestCase> &registry() { return harness::registry<Env>(); }
 
 #define KP_TEST(GROUP, NAME)                                               \
   static void test_##NAME(kp_tb::Env &env);                                \

@@ -11,8 +11,9 @@ POL_F := $(ROOT)/rtl/kt_pol_top.f
 POL_TB_F := $(POL_BUILD)/chain.f
 POL_RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(TOP_F) $(POL_F) $(POL_DIR)/kp_tb_chain.sv
 POL_SOURCES = $(filter-out $(POL_DIR)/kp_rate_accuracy.cc,$(wildcard $(POL_DIR)/*.cc)) \
-  $(ROOT)/dv/top/tb_pcap.cc $(KP_MODEL_SOURCES)
-POL_HEADERS = $(wildcard $(POL_DIR)/*.h) $(KP_MODEL_HEADERS) $(ROOT)/dv/top/tb_pcap.h
+  $(ROOT)/dv/top/tb_pcap.cc $(ROOT)/dv/common/harness.cc $(KP_MODEL_SOURCES)
+POL_HEADERS = $(wildcard $(POL_DIR)/*.h) $(KP_MODEL_HEADERS) $(ROOT)/dv/top/tb_pcap.h \
+  $(ROOT)/dv/common/harness.h
 POL_JOBS ?= 3
 POL_TESTS ?= all
 

@@ -11,15 +11,6 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kLatencyBound = 64;
-constexpr double kWireBitsPerCycle = 100e9 / 480e6;
-constexpr unsigned kWireOverheadBytes = 24;  // preamble, start, gap and FCS
-constexpr unsigned kMinFrameBytes = 60;
-
-uint64_t hash_name(const std::string &name) {
-  uint64_t hash = 1469598103934665603ull;
-  for (char c : name) hash = (hash ^ uint8_t(c)) * 1099511628211ull;
-  return hash;
-}
 
 }  // namespace
 
@@ -28,18 +19,12 @@ uint32_t ctrl_value(bool port_mode, bool key_v6, unsigned ent_m, unsigned ent_n,
          (wexp & 0xF) << 8;
 }
 
-std::vector<TestCase> &registry() {
-  static std::vector<TestCase> tests;
-  return tests;
-}
-
 // CONSTRUCTION
 Env::Env(const Options &options)
-    : options_(options), rng_(options.seed * 0x9E3779B97F4A7C15ull ^ hash_name(options.test_name)) {
-  context_ = std::make_unique<VerilatedContext>();
-  context_->randReset(2);
-  context_->randSeed(int(rng_() & 0x7FFFFFFF));
-  context_->fatalOnError(true);
+    : harness::Log(cycle_, options.error_limit),
+      options_(options),
+      rng_(harness::test_seed(options.seed, options.test_name)) {
+  context_ = harness::new_context(rng_);
   dut_ = std::make_unique<Vkt_top>(context_.get(), "top");
   model_ = std::make_unique<kt::Model>();
   model_->on_error([this](const std::string &message) { error("model: %s", message.c_str()); });
@@ -80,15 +65,7 @@ void Env::step(uint64_t cycles) {
 }
 
 bool Env::wait_until(const std::function<bool()> &predicate, uint64_t timeout, const std::string &what) {
-  const uint64_t end = cycle_ + timeout;
-  while (!predicate()) {
-    if (cycle_ >= end) {
-      error("timed out after %llu cycles waiting for %s", (unsigned long long)timeout, what.c_str());
-      return false;
-    }
-    step();
-  }
-  return true;
+  return harness::wait_until(*this, predicate, timeout, what);
 }
 
 // RESET
@@ -173,29 +150,9 @@ void Env::set_pacing(Pacing pacing, double mean_gap) {
 
 bool Env::tready() const { return dut_->s_axis_tready_o; }
 
-double Env::wire_cycles(const Frame &frame) const {
-  const size_t bytes = std::max<size_t>(frame.bytes.size(), kMinFrameBytes) + kWireOverheadBytes;
-  return double(bytes * 8) / kWireBitsPerCycle;
-}
-
 void Env::build_beat(SentBeat &beat) {
-  const size_t base = size_t(beat_) * 32;
-  const size_t size = frame_.bytes.size();
   std::mt19937_64 junk(rng_() ^ cycle_);
-  for (unsigned word = 0; word < 8; ++word) {
-    uint32_t value = 0;
-    for (unsigned lane = 0; lane < 4; ++lane) {
-      const size_t index = base + word * 4 + lane;
-      uint8_t byte = 0;
-      if (index < size) {
-        byte = frame_.bytes[index];
-      } else if (junk_lanes_) {
-        byte = uint8_t(junk());
-      }
-      value |= uint32_t(byte) << (8 * lane);
-    }
-    beat.data[word] = value;
-  }
+  harness::beat_words(frame_.bytes, beat_, [&] { return junk_lanes_ ? uint8_t(junk()) : uint8_t(0); }, beat.data);
   beat.keep = (int(beat_) == frame_.keep_beat) ? frame_.keep_value : legal_keep(frame_, beat_);
   beat.user = beat_ == 0 ? frame_.port : (junk_lanes_ ? uint8_t(junk() & 3) : frame_.port);
   beat.last = beat_ + 1 == frame_.beats();
@@ -228,31 +185,13 @@ bool Env::source_wants_valid() {
   active_ = true;
   beat_ = 0;
   if (time_mode_ == TimeMode::frame_stamps && frame_.time_ns > time_ns_) jump_time(frame_.time_ns);
-  if (pacing_ == Pacing::line_rate) next_start_ += wire_cycles(frame_);
+  if (pacing_ == Pacing::line_rate) next_start_ += harness::wire_cycles(frame_.bytes.size());
   build_beat(current_beat_);
   presenting_ = true;
   return true;
 }
 
 // DRIVE
-bool Env::ready_now(const Ready &ready) {
-  switch (ready.kind) {
-    case Ready::Kind::always:
-      return true;
-    case Ready::Kind::never:
-      return false;
-    case Ready::Kind::random:
-      return std::uniform_real_distribution<double>(0, 1)(rng_) < ready.probability;
-    case Ready::Kind::stalls: {
-      const uint64_t period = uint64_t(ready.on) + ready.off;
-      return period == 0 || (cycle_ % period) < ready.on;
-    }
-    case Ready::Kind::custom:
-      return ready.custom(cycle_);
-  }
-  return true;
-}
-
 void Env::ready_all(const Ready &ready) {
   ready_pkt_ = ready;
   ready_vrd_ = ready;
@@ -271,9 +210,9 @@ void Env::drive_inputs() {
   }
 
   // Sinks
-  pkt_ready_ = ready_now(ready_pkt_);
-  vrd_ready_ = ready_now(ready_vrd_);
-  exp_ready_ = ready_now(ready_exp_);
+  pkt_ready_ = harness::ready_now(ready_pkt_, cycle_, rng_);
+  vrd_ready_ = harness::ready_now(ready_vrd_, cycle_, rng_);
+  exp_ready_ = harness::ready_now(ready_exp_, cycle_, rng_);
   dut.m_pkt_tready_i = pkt_ready_;
   dut.m_vrd_tready_i = vrd_ready_;
   dut.m_exp_tready_i = exp_ready_;
@@ -601,39 +540,6 @@ void Env::figure(const std::string &name, double value, const char *unit) {
 }
 
 // RESULT
-void Env::error(const char *format, ...) {
-  ++errors_;
-  if (reported_ >= options_.error_limit) return;
-  ++reported_;
-  char buffer[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(buffer, sizeof buffer, format, args);
-  va_end(args);
-  std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
-  if (reported_ == options_.error_limit) std::printf("ERROR further errors are counted, not printed\n");
-}
-
-void Env::note(const char *format, ...) {
-  char buffer[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(buffer, sizeof buffer, format, args);
-  va_end(args);
-  std::printf("note cycle %llu: %s\n", (unsigned long long)cycle_, buffer);
-}
-
-bool Env::expect(bool condition, const char *format, ...) {
-  if (condition) return true;
-  char buffer[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(buffer, sizeof buffer, format, args);
-  va_end(args);
-  error("%s", buffer);
-  return false;
-}
-
 std::vector<Frame> Env::pcap(const std::string &name) const {
   return read_pcap(options_.pcap_dir + "/" + name + ".pcap");
 }

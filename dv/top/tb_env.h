@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/harness.h"
 #include "kt_model.h"
 #include "tb_pcap.h"
 
@@ -73,29 +74,8 @@ struct Options {
   unsigned error_limit = 40;  // errors printed in full
 };
 
-// Test failure that ends the test at once (watchdog, broken stimulus)
-struct Abort {
-  std::string reason;
-};
-
-// READY PATTERNS OF THE OUTPUT SINKS
-struct Ready {
-  enum class Kind { always, never, random, stalls, custom } kind = Kind::always;
-  double probability = 1.0;  // random: chance of ready in a cycle
-  unsigned on = 0;           // stalls: cycles ready, then cycles held low
-  unsigned off = 0;
-  std::function<bool(uint64_t)> custom;
-
-  static Ready always() { return {}; }
-  static Ready never() { return {Kind::never}; }
-  static Ready random(double probability) { return {Kind::random, probability}; }
-  static Ready stalls(unsigned on, unsigned off) { return {Kind::stalls, 1.0, on, off}; }
-  static Ready by(std::function<bool(uint64_t)> function) {
-    Ready ready{Kind::custom};
-    ready.custom = std::move(function);
-    return ready;
-  }
-};
+using Abort = harness::Abort;
+using Ready = harness::Ready;
 
 enum class Pacing {
   back_to_back,  // next frame right after the last beat
@@ -122,7 +102,7 @@ struct Measurements {
   uint64_t last_accept_cycle = 0;
 };
 
-class Env {
+class Env : public harness::Log {
  public:
   explicit Env(const Options &options);
   ~Env();
@@ -219,10 +199,6 @@ class Env {
   void figure(const std::string &name, double value, const char *unit = "");
 
   // RESULT
-  void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
-  bool expect(bool condition, const char *format, ...) __attribute__((format(printf, 3, 4)));
-  unsigned errors() const { return errors_; }
   kt::Model &model() { return *model_; }
   std::mt19937_64 &rng() { return rng_; }
   const Options &options() const { return options_; }
@@ -262,9 +238,7 @@ class Env {
   void on_verdict(uint64_t data);
   void on_export(const std::array<uint32_t, 8> &data);
   void on_apb_complete();
-  bool ready_now(const Ready &ready);
   void start_frame_timing(const Frame &frame);
-  double wire_cycles(const Frame &frame) const;
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -274,8 +248,6 @@ class Env {
 
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 2000000;
-  unsigned errors_ = 0;
-  unsigned reported_ = 0;
 
   // reset
   bool rst_n_ = false;
@@ -344,19 +316,9 @@ class Env {
 };
 
 // TEST REGISTRY
-struct TestCase {
-  std::string name;
-  std::string group;
-  std::function<void(Env &)> body;
-};
-
-std::vector<TestCase> &registry();
-
-struct Registration {
-  Registration(const char *name, const char *group, void (*body)(Env &)) {
-    registry().push_back({name, group, body});
-  }
-};
+using TestCase = harness::TestCase<Env>;
+using Registration = harness::Registration<Env>;
+inline std::vector<TestCase> &registry() { return harness::registry<Env>(); }
 
 #define TB_TEST(GROUP, NAME)                                          \
   static void test_##NAME(tb::Env &env);                              \

@@ -10,8 +10,8 @@ TOP_TESTS ?= all
 TOP_VL_FLAGS ?=
 
 TOP_RTL := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(TOP_F)
-TOP_SOURCES := $(wildcard $(TOP_DIR)/*.cc) $(wildcard $(ROOT)/dv/model/kt_*.cc)
-TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h) $(wildcard $(ROOT)/dv/model/*.h)
+TOP_SOURCES := $(wildcard $(TOP_DIR)/*.cc) $(wildcard $(ROOT)/dv/model/kt_*.cc) $(ROOT)/dv/common/harness.cc
+TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h) $(wildcard $(ROOT)/dv/model/*.h) $(ROOT)/dv/common/harness.h
 
 # Assertions on, random initial state, fixed seeds from the harness
 TOP_VERILATE_FLAGS := --cc --exe --build -j 0 --assert --x-initial unique --x-assign unique \
