@@ -364,4 +364,72 @@ package kt_parser_tb_pkg;
     endfunction
   endclass
 
+  // ---------------------------------------------------------------------------
+  // STREAM SOURCE AND PASS-THROUGH CHECK
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BeatW = KT_USER_W + 1 + KT_KEEP_W + KT_DATA_W;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [KT_USER_W-1:0] user;
+    logic                 last;
+    logic [KT_KEEP_W-1:0] keep;
+    logic [KT_DATA_W-1:0] data;
+  } source_beat_t;
+
+  // Beat for the next cycle, once the last one was taken or none was offered.
+  // A new frame from frame_q, and each beat after a frame's first, waits a
+  // cycle with chance gap_pct. An idle cycle has noise on the data and keeps
+  // TUSER (user) as it was.
+  function automatic source_beat_t next_source_beat(ref frame_t frame_q[$], ref frame_t frame,
+                                                    ref int unsigned beat,
+                                                    input logic [KT_USER_W-1:0] user,
+                                                    input int unsigned gap_pct, input rng_t rng);
+    source_beat_t next;
+    if (frame == null && frame_q.size() > 0 && !rng.chance(gap_pct)) begin
+      frame = frame_q.pop_front();
+      beat  = 0;
+    end
+    if (frame != null && (beat == 0 || !rng.chance(gap_pct))) begin
+      next.valid = 1'b1;
+      next.data  = frame.data[beat];
+      next.keep  = frame.keep[beat];
+      next.user  = frame.user[beat];
+      next.last  = (beat == frame.data.size() - 1);
+    end else begin
+      next.valid = 1'b0;
+      next.data  = {8{rng.next()}};
+      next.keep  = KT_KEEP_W'(rng.next());
+      next.user  = user;
+      next.last  = rng.chance(50);
+    end
+    return next;
+  endfunction
+
+  // m_pkt carries the accepted input beats in order and holds a beat while stalled
+  class passthrough_t;
+    logic [BeatW-1:0] beat_q[$];  // accepted, not out yet
+    int unsigned      beats_done;
+    bit               prev_stall;
+    logic [BeatW-1:0] prev_beat;
+
+    function void clear();
+      beat_q.delete();
+      prev_stall = 0;
+    endfunction
+
+    function void sample(report_t report, logic [BeatW-1:0] beat, logic valid, logic ready);
+      if (prev_stall && (!valid || beat !== prev_beat))
+        report.fail("m_pkt changed under backpressure");
+      if (valid && ready) begin
+        if (beat_q.size() == 0) report.fail("m_pkt beat nobody sent");
+        else if (beat !== beat_q.pop_front())
+          report.fail($sformatf("m_pkt beat %0d differs", beats_done));
+        beats_done++;
+      end
+      prev_stall = valid && !ready;
+      prev_beat  = beat;
+    endfunction
+  endclass
+
 endpackage

@@ -7,7 +7,6 @@ module tb_parser;
   localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1);
   localparam int unsigned PushLatency = 5;  // close beat accepted to record pushed
   localparam int unsigned TimeoutCycles = 20000;
-  localparam int unsigned BeatW = KT_USER_W + 1 + KT_KEEP_W + KT_DATA_W;
 
   // ---------------------------------------------------------------------------
   // DESIGN
@@ -109,15 +108,12 @@ module tb_parser;
   // Expectations
   ref_result_t                 push_q                             [$];
   ref_result_t                 pop_q                              [$];
-  logic            [BeatW-1:0] beat_q                             [$];
+  passthrough_t                pass_check;
   int unsigned                 inflight;
   bit                          prev_m_tready;
-  bit                          prev_m_stall;
-  logic            [BeatW-1:0] prev_m_beat;
 
   // Totals
   int unsigned                 records_done;
-  int unsigned                 beats_done;
   int unsigned exp_rx_pkt, obs_rx_pkt;
   int unsigned exp_not_keyed, obs_not_keyed;
   int unsigned exp_no_l4, obs_no_l4;
@@ -160,9 +156,8 @@ module tb_parser;
       since_reset = 0;
       push_q.delete();
       pop_q.delete();
-      beat_q.delete();
+      pass_check.clear();
       prev_m_tready = 0;
-      prev_m_stall  = 0;
       s_tvalid   <= 1'b0;
       m_tready   <= 1'b0;
       pop_enable <= 1'b0;
@@ -179,8 +174,8 @@ module tb_parser;
 
   task automatic step();
     bit accept, first_accept, admit;
-    logic    [BeatW-1:0] m_beat;
-    kt_evt_t             own;
+    kt_evt_t      own;
+    source_beat_t next;
 
     since_reset++;
     accept = s_tvalid && s_tready;
@@ -252,7 +247,7 @@ module tb_parser;
           exp_late += cur_exp.late_faults;
         end
         cur_exp.accept_cycle.push_back(cycle);
-        beat_q.push_back({s_tuser, s_tlast, s_tkeep, s_tdata});
+        pass_check.beat_q.push_back({s_tuser, s_tlast, s_tkeep, s_tdata});
         beat_idx++;
         mid = !s_tlast;
         if (s_tlast) cur_frame = null;
@@ -260,20 +255,7 @@ module tb_parser;
     end
 
     // Packet stream out
-    m_beat = {m_tuser, m_tlast, m_tkeep, m_tdata};
-    if (prev_m_stall && (!m_tvalid || m_beat !== prev_m_beat))
-      report.fail("m_pkt changed under backpressure");
-    if (m_tvalid && m_tready) begin
-      if (beat_q.size() == 0) report.fail("m_pkt beat nobody sent");
-      else begin
-        logic [BeatW-1:0] want;
-        want = beat_q.pop_front();
-        if (m_beat !== want) report.fail($sformatf("m_pkt beat %0d differs", beats_done));
-      end
-      beats_done++;
-    end
-    prev_m_stall  = m_tvalid && !m_tready;
-    prev_m_beat   = m_beat;
+    pass_check.sample(report, {m_tuser, m_tlast, m_tkeep, m_tdata}, m_tvalid, m_tready);
     prev_m_tready = m_tready;
 
     // Record pushed by the parser
@@ -321,22 +303,8 @@ module tb_parser;
 
     // Next source beat, held until accepted
     if (!s_tvalid || accept) begin
-      if (cur_frame == null && frame_q.size() > 0 && !rng_bus.chance(gap_pct)) begin
-        cur_frame = frame_q.pop_front();
-        beat_idx  = 0;
-      end
-      if (cur_frame != null && (beat_idx == 0 || !rng_bus.chance(gap_pct))) begin
-        s_tvalid <= 1'b1;
-        s_tdata  <= cur_frame.data[beat_idx];
-        s_tkeep  <= cur_frame.keep[beat_idx];
-        s_tuser  <= cur_frame.user[beat_idx];
-        s_tlast  <= (beat_idx == cur_frame.data.size() - 1);
-      end else begin
-        s_tvalid <= 1'b0;
-        s_tdata  <= {8{rng_bus.next()}};
-        s_tkeep  <= KT_KEEP_W'(rng_bus.next());
-        s_tlast  <= rng_bus.chance(50);
-      end
+      next = next_source_beat(frame_q, cur_frame, beat_idx, s_tuser, gap_pct, rng_bus);
+      {s_tvalid, s_tuser, s_tlast, s_tkeep, s_tdata} <= next;
     end
 
     m_tready   <= rng_bus.chance(sink_pct);
@@ -350,7 +318,7 @@ module tb_parser;
     int unsigned waited;
     waited = 0;
     while ((frame_q.size() != 0 || cur_frame != null || push_q.size() != 0 || pop_q.size() != 0
-            || beat_q.size() != 0) && waited < TimeoutCycles) begin
+            || pass_check.beat_q.size() != 0) && waited < TimeoutCycles) begin
       @(posedge clk);
       waited++;
     end
@@ -361,7 +329,7 @@ module tb_parser;
                   frame_q.size(),
                   push_q.size(),
                   pop_q.size(),
-                  beat_q.size()
+                  pass_check.beat_q.size()
                   ));
     end
     repeat (10) @(posedge clk);
@@ -386,7 +354,7 @@ module tb_parser;
     if (obs_stall != exp_stall)
       report.fail($sformatf("%s: rx_stall %0d, expected %0d", phase, obs_stall, exp_stall));
     $display("%s: %0d records, %0d beats, %0d stall cycles, %0d late faults, %0d errors so far",
-             phase, records_done, beats_done, obs_stall, obs_late, report.errors);
+             phase, records_done, pass_check.beats_done, obs_stall, obs_late, report.errors);
   endfunction
 
   function automatic void clear_totals();
@@ -443,11 +411,12 @@ module tb_parser;
     traffic = new(seed, report);
     rng_bus = new(seed + 1000);
     ref_parser = new();
+    pass_check = new();
     cycle = 0;
     pop_stop = 0;
     set_knobs(0, 100, 100, 0);
     clear_totals();
-    {records_done, beats_done, seen_keyed, seen_pay_full, seen_close5, seen_admit_block} = '0;
+    {records_done, seen_keyed, seen_pay_full, seen_close5, seen_admit_block} = '0;
 
     // Reference CRCs against the published check values
     digits = "123456789";
@@ -540,7 +509,7 @@ module tb_parser;
     repeat (100) @(posedge clk);
     if (tb_seq - accepted != KT_ADMIT_D)
       report.fail("long packet did not fill the admission limit");
-    if (beat_q.size() != 0) report.fail("long packet stalled in mid-packet");
+    if (pass_check.beat_q.size() != 0) report.fail("long packet stalled in mid-packet");
     pop_stop = 0;
     wait_drained("admission long frame");
 
@@ -590,7 +559,7 @@ module tb_parser;
     if (seen_keyed == 0 || seen_pay_full == 0 || seen_close5 == 0 || seen_admit_block == 0) begin
       report.fail("a class of record was never produced");
     end
-    $display("tb_parser: %0d records and %0d beats checked", records_done, beats_done);
+    $display("tb_parser: %0d records and %0d beats checked", records_done, pass_check.beats_done);
     $display("tb_parser: %0d keyed, %0d full windows, %0d closed on beat 5", seen_keyed,
              seen_pay_full, seen_close5);
     if (report.errors != 0) $fatal(1, "tb_parser: FAILED with %0d errors", report.errors);

@@ -8,7 +8,6 @@ module tb_pol_join;
 
   localparam int unsigned PushLatency = 5;  // last beat accepted to record pushed
   localparam int unsigned TimeoutCycles = 200000;
-  localparam int unsigned BeatW = KT_USER_W + 1 + KT_KEEP_W + KT_DATA_W;
   localparam int unsigned SliceDepth = 2;
   localparam int unsigned VerdictDelay = 35;  // kt_top's verdict after the first beat
 
@@ -106,13 +105,10 @@ module tb_pol_join;
   // Expectations
   rec_ref_t open_q[$];  // accepted, record not popped
   longint unsigned last_q[$];  // last-beat cycles, push order
-  logic [BeatW-1:0] beat_q[$];
-  bit prev_m_stall;
-  logic [BeatW-1:0] prev_m_beat;
+  passthrough_t pass_check;
 
   // Totals
   int unsigned records_done;
-  int unsigned beats_done;
   int unsigned frames_started;
   int unsigned latency_max;
   int unsigned exp_len_sat, obs_len_sat;
@@ -148,8 +144,7 @@ module tb_pol_join;
       since_reset = 0;
       open_q.delete();
       last_q.delete();
-      beat_q.delete();
-      prev_m_stall = 0;
+      pass_check.clear();
       s_tvalid   <= 1'b0;
       m_tready   <= 1'b0;
       pop_enable <= 1'b0;
@@ -170,16 +165,16 @@ module tb_pol_join;
 
   task automatic step();
     bit accept, first_accept, ref_ready;
-    int unsigned             occupancy;
-    logic        [BeatW-1:0] m_beat;
-    kp_evt_t                 own;
+    int unsigned  occupancy;
+    kp_evt_t      own;
+    source_beat_t next;
 
     since_reset++;
     accept = s_tvalid && s_tready;
     first_accept = accept && !mid;
 
     // Admission: two-entry slice, first beats only below the queue depth
-    occupancy = beat_q.size();
+    occupancy = pass_check.beat_q.size();
     ref_ready = (occupancy < SliceDepth) && (mid || (open_q.size() < KP_REC_DEPTH && !hold_first));
     if (since_reset > 1 && s_tready !== ref_ready) begin
       report.fail($sformatf(
@@ -228,7 +223,7 @@ module tb_pol_join;
           exp_len_sat += cur_rec.rec.len_sat;
           frames_started++;
         end
-        beat_q.push_back({s_tuser, s_tlast, s_tkeep, s_tdata});
+        pass_check.beat_q.push_back({s_tuser, s_tlast, s_tkeep, s_tdata});
         beat_idx++;
         mid = !s_tlast;
         if (s_tlast) begin
@@ -241,17 +236,7 @@ module tb_pol_join;
     end
 
     // Packet stream out
-    m_beat = {m_tuser, m_tlast, m_tkeep, m_tdata};
-    if (prev_m_stall && (!m_tvalid || m_beat !== prev_m_beat))
-      report.fail("m_pkt changed under backpressure");
-    if (m_tvalid && m_tready) begin
-      if (beat_q.size() == 0) report.fail("m_pkt beat nobody sent");
-      else if (m_beat !== beat_q.pop_front())
-        report.fail($sformatf("m_pkt beat %0d differs", beats_done));
-      beats_done++;
-    end
-    prev_m_stall = m_tvalid && !m_tready;
-    prev_m_beat  = m_beat;
+    pass_check.sample(report, {m_tuser, m_tlast, m_tkeep, m_tdata}, m_tvalid, m_tready);
 
     // Record push, for its latency only
     if (u_dut.rec_push) begin
@@ -281,22 +266,8 @@ module tb_pol_join;
 
     // Next source beat, held until accepted
     if (!s_tvalid || accept) begin
-      if (cur_frame == null && frame_q.size() > 0 && !rng_bus.chance(gap_pct)) begin
-        cur_frame = frame_q.pop_front();
-        beat_idx  = 0;
-      end
-      if (cur_frame != null && (beat_idx == 0 || !rng_bus.chance(gap_pct))) begin
-        s_tvalid <= 1'b1;
-        s_tdata  <= cur_frame.data[beat_idx];
-        s_tkeep  <= cur_frame.keep[beat_idx];
-        s_tuser  <= cur_frame.user[beat_idx];
-        s_tlast  <= (beat_idx == cur_frame.data.size() - 1);
-      end else begin
-        s_tvalid <= 1'b0;
-        s_tdata  <= {8{rng_bus.next()}};
-        s_tkeep  <= KT_KEEP_W'(rng_bus.next());
-        s_tlast  <= rng_bus.chance(50);
-      end
+      next = next_source_beat(frame_q, cur_frame, beat_idx, s_tuser, gap_pct, rng_bus);
+      {s_tvalid, s_tuser, s_tlast, s_tkeep, s_tdata} <= next;
     end
 
     m_tready <= rng_bus.chance(sink_pct);
@@ -338,7 +309,8 @@ module tb_pol_join;
   task automatic wait_drained(string phase);
     int unsigned waited;
     waited = 0;
-    while ((frame_q.size() != 0 || cur_frame != null || open_q.size() != 0 || beat_q.size() != 0)
+    while ((frame_q.size() != 0 || cur_frame != null || open_q.size() != 0
+            || pass_check.beat_q.size() != 0)
            && waited < TimeoutCycles) begin
       @(posedge clk);
       waited++;
@@ -349,7 +321,7 @@ module tb_pol_join;
                   phase,
                   frame_q.size(),
                   open_q.size(),
-                  beat_q.size()
+                  pass_check.beat_q.size()
                   ));
     end
     repeat (10) @(posedge clk);
@@ -358,7 +330,8 @@ module tb_pol_join;
     if (obs_stall != exp_stall)
       report.fail($sformatf("%s: in_stall %0d, expected %0d", phase, obs_stall, exp_stall));
     $display("%s: %0d records, %0d beats, %0d stall cycles, latency max %0d, %0d errors so far",
-             phase, records_done, beats_done, stall_cycles, latency_max, report.errors);
+             phase, records_done, pass_check.beats_done, stall_cycles, latency_max,
+             report.errors);
   endtask
 
   function automatic void clear_totals();
@@ -469,11 +442,12 @@ module tb_pol_join;
     traffic = new(seed, report);
     rng_bus = new(seed ^ 64'h5A5A_0F0F);
     ref_parser = new();
+    pass_check = new();
     cycle = 0;
     in_reset = 0;
     pop_stop = 0;
     clear_totals();
-    {records_done, beats_done, frames_started, latency_max} = '0;
+    {records_done, frames_started, latency_max} = '0;
     {seen_full, seen_hold, seen_key_first} = '0;
     set_knobs(20, 80, 70, 0);
     // Start just below a 2^40 ns boundary, so the TAT time wraps in the test
@@ -587,7 +561,7 @@ module tb_pol_join;
     wait_drained("after resets");
 
     $display("tb_pol_join: %0d frames, %0d records and %0d beats checked", frames_started,
-             records_done, beats_done);
+             records_done, pass_check.beats_done);
     $display("tb_pol_join: record latency max %0d, full queue met %0d, key before length %0d",
              latency_max, seen_full, seen_key_first);
     if (seen_full == 0) report.fail("the record queue never filled");
