@@ -2,7 +2,6 @@
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -10,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/bench_args.h"
 #include "Vkt_pipe_tb.h"
 #include "pipe_model.h"
 #include "verilated.h"
@@ -1074,23 +1074,18 @@ std::vector<Scenario> build_scenarios(Bench& bench, std::mt19937_64& rng) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  std::string only;
-  for (int i = 1; i < argc; i++) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (std::strncmp(argv[i], "+scenario=", 10) == 0) only = argv[i] + 10;
-  }
+  const BenchArgs args = bench_args(argc, argv);
 
-  std::mt19937_64 rng(seed);
-  Bench bench(seed);
+  std::mt19937_64 rng(args.seed);
+  Bench bench(args.seed);
   std::vector<Scenario> scenarios = build_scenarios(bench, rng);
 
   unsigned passed = 0;
   unsigned failed = 0;
   std::printf("update pipeline, %u sets x %u ways, seed %" PRIu64 "\n", PIPE_SETS, PIPE_WAYS,
-              seed);
+              args.seed);
   for (Scenario& s : scenarios) {
-    if (!only.empty() && s.name != only) continue;
+    if (!args.only.empty() && s.name != args.only) continue;
     if (bench.run(s)) {
       passed++;
     } else {

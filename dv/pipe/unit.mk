@@ -2,6 +2,7 @@
 PIPE_DIR := $(ROOT)/dv/pipe
 PIPE_OUT := $(BUILD)/pipe
 PIPE_SRCS := $(PIPE_DIR)/pipe.f $(wildcard $(PIPE_DIR)/*.sv $(PIPE_DIR)/*.cpp $(PIPE_DIR)/*.h) \
+  $(ROOT)/dv/common/bench_args.h \
   $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_ram_sp.sv $(ROOT)/rtl/kt_flow_scanner.sv \
   $(ROOT)/rtl/kt_flow_table.sv $(ROOT)/rtl/kt_update_pipe.sv
 PIPE_OPTS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \

@@ -3,7 +3,6 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -11,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/bench_args.h"
 #include "Vkt_pol_pipe_tb.h"
 #include "verilated.h"
 
@@ -867,24 +867,19 @@ std::vector<Scenario> build_scenarios() {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  std::string only;
-  for (int i = 1; i < argc; i++) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (std::strncmp(argv[i], "+scenario=", 10) == 0) only = argv[i] + 10;
-  }
+  const BenchArgs args = bench_args(argc, argv);
 
-  Bench bench(seed);
+  Bench bench(args.seed);
   bench.time_ns = bench.uniform(0, 1ull << 44);
   std::vector<Scenario> scenarios = build_scenarios();
   unsigned passed = 0;
   unsigned failed = 0;
-  std::printf("policer pipeline, seed %" PRIu64 "\n", seed);
+  std::printf("policer pipeline, seed %" PRIu64 "\n", args.seed);
 
   bench.reset(4);
   bool first = true;
   for (Scenario& s : scenarios) {
-    if (!only.empty() && s.name != only) continue;
+    if (!args.only.empty() && s.name != args.only) continue;
     if (bench.run(s, first)) {
       passed++;
     } else {
@@ -894,7 +889,7 @@ int main(int argc, char** argv) {
   }
 
   // Reset in the middle of traffic, then traffic again on the cleared table
-  if (only.empty() || only == "reset_in_traffic") {
+  if (args.only.empty() || args.only == "reset_in_traffic") {
     Scenario busy{"reset_in_traffic",
                   [](Bench& b) { b.random_classes(3000); },
                   [](Bench& b) {

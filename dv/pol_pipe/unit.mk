@@ -1,7 +1,7 @@
 # Policer pipeline and table testbench against a serial reference model.
 POL_PIPE_DIR := $(ROOT)/dv/pol_pipe
 POL_PIPE_OUT := $(BUILD)/pol_pipe
-POL_PIPE_SRCS := $(wildcard $(POL_PIPE_DIR)/*.sv $(POL_PIPE_DIR)/*.cpp) \
+POL_PIPE_SRCS := $(wildcard $(POL_PIPE_DIR)/*.sv $(POL_PIPE_DIR)/*.cpp) $(ROOT)/dv/common/bench_args.h \
   $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_ram_sp.sv \
   $(ROOT)/rtl/kt_pol_table.sv $(ROOT)/rtl/kt_pol_meter.sv $(ROOT)/rtl/kt_pol_pipe.sv
 POL_PIPE_OPTS := --cc --exe --build -j 3 --assert --x-assign unique --x-initial unique \
