@@ -175,7 +175,7 @@ module kt_pol_pipe_formal
     issued.op    = op_i;
     issued.visit = visit_q;
     issued.tref  = tref;
-    issued.limit = tref - tat_t'({max_tol_i, KP_FRAC_W'(0)});
+    issued.limit = visit_limit(tref, max_tol_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,14 +331,13 @@ module kt_pol_pipe_formal
     if (at_meter.scrub) begin
       for (int s = 0; s < Sets; s++) begin
         for (int w = 0; w < Ways; w++) begin
-          if (at_meter.visit == VisitW'(s * Ways + w) && idle(sh_q[s][w], at_meter.limit)) begin
+          if (visits_way(32'(at_meter.visit), s, w) && cleared(sh_q[s][w], at_meter.limit)) begin
             sh_d[s][w].valid = 1'b0;
           end
         end
       end
       for (int p = 0; p < Pairs; p++) begin
-        if (32'(at_meter.visit) % KP_CLASSES == p
-            && idle(shp_q[p], at_meter.limit)) begin
+        if (visits_pair(32'(at_meter.visit), p) && cleared(shp_q[p], at_meter.limit)) begin
           shp_d[p].valid = 1'b0;
         end
       end
@@ -711,9 +710,8 @@ module kt_pol_pipe_formal
                && dut.op1_q.pair == KT_CLASS_W'(at_meter.visit)
                && dut.op1_q.keyed
                && dut.op1_q.now == at_meter.tref
-               && dut.op1_q.wr_way == (sh_q[at_meter.visit[VisitW-1:WayW]][at_meter.visit[WayW-1:0]].valid
-                                       && idle(sh_q[at_meter.visit[VisitW-1:WayW]]
-                                                   [at_meter.visit[WayW-1:0]], at_meter.limit))
+               && dut.op1_q.wr_way == cleared(sh_q[at_meter.visit[VisitW-1:WayW]]
+                                                 [at_meter.visit[WayW-1:0]], at_meter.limit)
                && !dut.op1_q.use_pair;
     end
   end

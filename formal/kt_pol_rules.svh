@@ -165,3 +165,21 @@
     e.tat_b = m.tat_b;
     return e;
   endfunction
+
+  // Scrub visit q covers way q % Ways of set q / Ways, and shared pair q mod 16
+  function automatic logic visits_way(int unsigned visit, int unsigned set, int unsigned way);
+    return visit == set * Ways + way;
+  endfunction
+
+  function automatic logic visits_pair(int unsigned visit, int unsigned pair);
+    return visit % KP_CLASSES == pair;
+  endfunction
+
+  function automatic tat_t visit_limit(tat_t tref, logic [KP_TOL_W-1:0] max_tol);
+    return tref - tat_t'({max_tol, KP_FRAC_W'(0)});
+  endfunction
+
+  // A visit invalidates a valid context whose TATs are both at or below its limit
+  function automatic logic cleared(kp_entry_t e, tat_t limit);
+    return e.valid && idle(e, limit);
+  endfunction
