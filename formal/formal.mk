@@ -13,13 +13,15 @@ POL_FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv 
   kt_pol_table.sv kt_pol_pipe.sv)
 POL_FORMAL_SVA := $(FORMAL_DIR)/kt_pol_pipe_formal.sv $(FORMAL_DIR)/kt_pol_pipe_sva.sv \
   $(FORMAL_DIR)/tb_pol_pipe_sva.sv
+SCRUB_FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_pol_pkg.sv)
+SCRUB_FORMAL_SVA := $(FORMAL_DIR)/kt_pol_scrub_formal.sv $(FORMAL_DIR)/tb_pol_scrub.sv
 
-.PHONY: formal formal-pipe formal-pol test-formal-sva test-formal-sva-vl
+.PHONY: formal formal-pipe formal-pol formal-scrub test-formal-sva test-formal-sva-vl
 UNIT_TESTS += test-formal-sva test-formal-sva-vl
 
 # Every task of the job file: the proof and the reachability checks. sby
 # exits non-zero on a failed, undecided or broken task.
-formal: formal-pipe formal-pol
+formal: formal-pipe formal-pol formal-scrub
 
 formal-pipe:
 	mkdir -p $(FORMAL_OUT)
@@ -29,6 +31,10 @@ formal-pol:
 	mkdir -p $(FORMAL_OUT)
 	cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/kt_pol_pipe kt_pol_pipe.sby
 
+formal-scrub:
+	mkdir -p $(FORMAL_OUT)
+	cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/kt_pol_scrub kt_pol_scrub.sby
+
 test-formal-sva:
 	mkdir -p $(FORMAL_OUT)/sim
 	cd $(FORMAL_OUT)/sim && for seed in $(FORMAL_SEEDS); do \
@@ -36,6 +42,8 @@ test-formal-sva:
 	    || exit 1; \
 	  $(SIM) -I$(ROOT)/rtl -I$(FORMAL_DIR) $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) \
 	    --top tb_pol_pipe_sva --seed $$seed || exit 1; \
+	  $(SIM) -I$(ROOT)/rtl -I$(FORMAL_DIR) $(SCRUB_FORMAL_RTL) $(SCRUB_FORMAL_SVA) \
+	    --top tb_pol_scrub --seed $$seed || exit 1; \
 	done
 
 $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva: $(FORMAL_RTL) $(FORMAL_SVA)
@@ -50,8 +58,16 @@ $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva: $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) $
 	  $(POL_FORMAL_RTL) $(POL_FORMAL_SVA) --top-module tb_pol_pipe_sva -Mdir $(dir $@) -j 4 \
 	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
 
-test-formal-sva-vl: $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva
+$(FORMAL_OUT)/sim-vl-scrub/Vtb_pol_scrub: $(SCRUB_FORMAL_RTL) $(SCRUB_FORMAL_SVA) $(FORMAL_DIR)/kt_pol_rules.svh
+	mkdir -p $(dir $@)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl -I$(FORMAL_DIR) \
+	  $(SCRUB_FORMAL_RTL) $(SCRUB_FORMAL_SVA) --top-module tb_pol_scrub -Mdir $(dir $@) -j 4 \
+	  > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; false)
+
+test-formal-sva-vl: $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva \
+  $(FORMAL_OUT)/sim-vl-scrub/Vtb_pol_scrub
 	for seed in $(FORMAL_SEEDS); do \
 	  $(FORMAL_OUT)/sim-vl/Vtb_pipe_sva +verilator+seed+$$seed || exit 1; \
 	  $(FORMAL_OUT)/sim-vl-pol/Vtb_pol_pipe_sva +verilator+seed+$$seed || exit 1; \
+	  $(FORMAL_OUT)/sim-vl-scrub/Vtb_pol_scrub +verilator+seed+$$seed || exit 1; \
 	done
