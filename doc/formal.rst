@@ -282,10 +282,13 @@ four sets and two ways, with ``kt_pol_table`` at that size and the flop model
 of the RAM wrapper behind it (both built with ``Sets = 4`` and ``Ways = 2``).
 TATs, packet times, increments and tolerances keep their full widths.
 Properties 1, 2, 4 and 5 below are proved unbounded by k-induction. Property 3
-and a local form of it are checked in simulation only. ``make formal`` also
-runs every task of ``formal/kt_pol_pipe.sby`` and fails on a failed, undecided or broken task. ``make test-formal-sva`` and
-``make test-formal-sva-vl`` run the engine's properties in the simulator as
-well.
+is proved unbounded on the metering rules alone, for runs of up to 2^38 ns
+after a sweep (see Policer scrubbing), and a local form of it is checked in
+simulation only. ``make formal`` also runs every task of
+``formal/kt_pol_pipe.sby`` and ``formal/kt_pol_scrub.sby`` and fails on a
+failed, undecided or broken task. ``make test-formal-sva`` and
+``make test-formal-sva-vl`` run both policer harnesses in the simulator and
+in Verilator.
 
 Harness
 -------
@@ -361,14 +364,16 @@ in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
      - No tag is valid in two ways of a set in the table, and no lookup sees
        two hits.
    * - 3
-     - ``unscrubbed_outcome``, ``scrub_limit``, ``scrubbed_idle``
+     - ``unscrubbed_outcome``, ``scrub_limit``, ``scrubbed_idle``, and
+       ``outcome_equal`` in the rules harness
      - The serial shadow and the unscrubbed shadow give every packet the same
        colour, drop, cause, delay and shared flag. In simulation the design's
        own results are also compared with the unscrubbed shadow. In the local
        form, every context the design invalidates outside the sweep is
        removed by the scrub visit at c5, with both TATs at or below that
        visit's ``t_ref`` minus the largest tolerance, and stays idle for every
-       later packet that looks at it.
+       later packet that looks at it. ``outcome_equal`` states the property
+       on the rules alone and is proved there.
    * - 4
      - ``push_once``, ``push_seq``, ``reserve_at_issue``, ``issue_in_slot``
      - Ops issue only in phase 0 outside a sweep. Exactly one result is pushed
@@ -423,15 +428,17 @@ time goes into that one step, where the solver shows that the design's
 lookup and meter give the serial result from a set view that matches the
 shadow. Depth 10 closes as well but takes 7 minutes.
 
-Property 3 is not proved as stated. Without a bound it does not hold, because
-a shadow that never scrubs sees its old TATs wrap after 2^39 ns. Bounded from
-reset, the first packet that meets a scrubbed context appears at step 18 (see
-``reach_scrub_met``), so a useful depth is at least 19. Bitwuzla checked
-depth 18 in 3.5 minutes, but a run to depth 19 was stopped after 15 minutes
-on its last step (Yices after 5 minutes on step 16), and a harness of the
-rules alone, one op per cycle, spent more than 3 minutes on its fourth step.
+Property 3 is not proved on this harness. Without a bound it does not hold,
+because a shadow that never scrubs sees its old TATs wrap after 2^39 ns.
+Bounded from reset, the first packet that meets a scrubbed context appears at
+step 18 (see ``reach_scrub_met``), so a useful depth is at least 19. Bitwuzla
+checked depth 18 in 3.5 minutes, but a run to depth 19 was stopped after 15
+minutes on its last step (Yices after 5 minutes on step 16).
 ``unscrubbed_outcome`` is therefore left out of ``make formal`` and checked in
-simulation only. Property 1 still shows that every scrub follows its rule.
+simulation only. Property 1 shows that the design gives every packet the
+result of the serial shadow, which applies each scrub visit by its rule in
+issue order, so property 3 follows from the same statement on the rules
+alone. That statement is proved in Policer scrubbing.
 
 We also state a local form of the property. When the design
 clears the valid bit of a way (a table write) or of a shared pair outside the
@@ -447,16 +454,16 @@ below the visit's limit, and is dropped once the floor of the time rule is
 two, and because the time rule never lets ``t_ref`` fall, the TAT stays
 below every later ``now`` anyway.
 
-The local form would give property 3 through the rules, by an argument that
-is written here and not machine-checked. Steps 1 to 6 of Metering in the
-specification give the same colour, drop, cause, delay and new TATs for a
-context whose TATs are at or below ``now`` as for a new context, whose TATs
-start at ``now``. A packet of the removed flow therefore gets the same
-outcome from a new way as from a hit on the kept one. The way choice falls
-back to the shared pair only when no way of the set is invalid or idle, so
-counting a removed way as invalid or as idle makes no difference there, and
-only decides where a new context is placed. Property 1 then ties the
-design's results to the serial shadow, which applies the scrub visits in
+The local form would give property 3 through the rules by the argument
+below, which the rules harness of Policer scrubbing now checks. Steps 1 to 6
+of Metering in the specification give the same colour, drop, cause, delay and
+new TATs for a context whose TATs are at or below ``now`` as for a new
+context, whose TATs start at ``now``. A packet of the removed flow therefore
+gets the same outcome from a new way as from a hit on the kept one. The way
+choice falls back to the shared pair only when no way of the set is invalid
+or idle, so counting a removed way as invalid or as idle makes no difference
+there, and only decides where a new context is placed. Property 1 then ties
+the design's results to the serial shadow, which applies the scrub visits in
 issue order. The argument holds in unwrapped time, which is why the ghosts
 are dropped as described.
 
@@ -532,10 +539,239 @@ step 19.
 What is not proved
 ------------------
 
-* Property 3 and its local form (above).
+* Property 3 on the pipe harness, and beyond 2^38 ns after a sweep (see
+  Policer scrubbing). The local form (above).
 * Other sizes, classes above 3 and tags above two bits.
 * The rate, join, output and register units, which are reduced to the rules
   of the environment. ``join_empty_i`` is free, so the drain of a time step is
   not shown to end.
 * Counter events (``evt_o``) and the status outputs.
 * The RAM macros (``KT_MACROS``). The proof uses the flop model.
+
+Policer scrubbing
+=================
+
+Property 3 of the policer pipe says that a scrub never changes a later
+packet's outcome. Property 1 ties every result of the pipe to the serial
+shadow, which applies each scrub visit by its rule in issue order, so the
+property reduces to one about the metering rules alone. Applied serially,
+the rules must give every packet the same outcome with the scrub visits as
+without them. We prove that statement on ``formal/kt_pol_scrub_formal.sv``, a
+harness that holds no design.
+
+Harness
+-------
+
+Every cycle carries one op, either a packet or a scrub visit. Two shadows of
+four sets of two ways and four shared pairs take the ops by the functions of
+``formal/kt_pol_rules.svh``, which the pipe harness uses as well. The scrubbed
+shadow takes every op, and the unscrubbed shadow skips the scrub visits. A
+visit names a pair ``q`` from 0 to 7, which is way ``q mod 2`` of set
+``q / 2``, and also looks at shared pair ``q mod 16``. It carries its
+``t_ref`` and a largest tolerance. A reset stands for the sweep and empties
+both shadows. The harness keeps a floor, the time of the last op (a packet's
+``now`` or a visit's ``t_ref``).
+
+Environment
+-----------
+
+These are the only assumptions. In simulation they are assertions.
+
+==============================  =======================================================
+Input                           Rule
+==============================  =======================================================
+``rst_ni``                      low in the first cycle, free afterwards
+``scrub_i``, ``visit_i``        free
+``op_i``                        class, set and tag below 4, both increments below 2^38.
+                                Keyed, meter enables, pacer and red-drop flags and
+                                tolerances are free.
+``tref_i``, ``op_i.rec.now``    the op's time is at or above the floor and below 2^44
+                                TAT units (2^38 ns)
+``max_tol_i``                   free
+==============================  =======================================================
+
+Op times never fall in the engine, because ``t_ref`` never falls, every
+packet's time is at or above the ``t_ref`` of every earlier cycle, and a
+packet held at issue is itself the source of ``t_ref``. The largest tolerance
+is left free, so the proof also covers a limit equal to ``t_ref``. Property 3
+needs only a limit at or below ``t_ref``, and the tolerance matters to the
+local form alone.
+
+Times count from the sweep, at 0. The rules compare and add times only
+modulo 2^46, so a run whose sweep falls at another time behaves as the same
+run shifted. We argue this and do not prove it.
+
+The bound of 2^38 ns after a sweep keeps every TAT of both shadows below
+2^44 + 2^39 TAT units, because a TAT lies less than 2^39 units above the op
+that wrote it, and there the 46-bit differences of the rules order times
+exactly. Without a bound the property is false, because the unscrubbed
+shadow keeps old TATs until they wrap. Past the bound we rely on an argument.
+Every pair is visited within 6.6 ms, and the engine specification limits
+waits to 2^38 ns and the advance of ``time_ns_i`` to 2^32 ns in 6.6 ms
+(Scrubbing), so the scrubbed design removes every idle context before its
+TATs leave the range that the 46-bit differences order.
+
+Properties
+----------
+
+A context is live when it is valid and one of its TATs lies above the floor,
+and dead otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Statement
+   * - ``outcome_equal``
+     - Both shadows give every packet the same colour, drop, cause, delay,
+       meter flags and shared flag.
+   * - ``h_live_sets``
+     - In each set, every live context of one shadow has a live twin in the
+       other with the same tag and TATs, though not always in the same way,
+       and both shadows hold as many live contexts. No tag is valid in two
+       ways of a set in either shadow.
+   * - ``h_live_pairs``
+     - A shared pair is live in both shadows or in neither, and a live pair
+       has the same TATs in both.
+   * - ``h_range``
+     - The floor is below 2^44 and every valid TAT below 2^44 + 2^39.
+
+The lemmas hold for these reasons:
+
+* A visit clears only contexts with both TATs at or below its limit, which
+  is at or below its ``t_ref``, the new floor. It removes dead contexts only.
+* TATs at or below ``now`` give the same results as TATs equal to ``now``
+  (steps 1 to 6 of Metering), so a dead context, an invalid way and a new
+  context meet a packet alike.
+* A keyed packet falls back to the shared pair only when every way of its
+  set is busy at ``now``. A busy context is live, and the live contexts are
+  the same in both shadows, so both fall back or neither does.
+* After a packet the floor is its ``now``, so every context it leaves with
+  TATs at or below ``now`` is dead, wherever each shadow placed its own.
+
+Proof
+-----
+
+The ``base`` task checks every assertion by BMC from reset to depth 4, which
+covers the state after the sweep. The step tasks take the induction step by
+hand in the ``KT_SCRUB_STEP`` form of the harness. There the shadows and the
+floor start free, the lemmas are assumed, and one op of the environment is
+applied. Each step task asserts one group of facts about that op and
+assumes only groups from tasks above it in the table, so the chain has no
+cycle. A reset returns to the state after the sweep. The lemmas therefore
+hold after every op, and ``outcome_equal`` holds for every packet, for any
+number of ops.
+
+===================  ==============================================================
+Task                 Asserts, for one op from a state that meets the lemmas
+===================  ==============================================================
+``step_view``        the lemmas for the set and pair the op selects
+``step_order``       the rules' modular comparisons with the op time agree with
+                     plain ones, for the contexts a packet can meet
+``step_limit``       the same for the scrub limit and the contexts a visit looks at
+``step_dead``        a context that is not live is idle at the op time, and a
+                     cleared context is not live after the visit
+``step_choice``      both shadows use the shared pair or neither, and both meet a
+                     new or dead context or both meet the same live one
+``step_meter``       both shadows meter to the same result and TATs
+``step_mono``        a context live after the op was live before it
+``step_displaced``   a way overwritten while its context stays live was a hit
+``step_outcome``     ``outcome_equal``
+``step_range``       ``h_range`` after the op
+``step_set0`` to 3   ``h_live_sets`` of one set after the op
+``step_pairs``       ``h_live_pairs`` after the op
+===================  ==============================================================
+
+We take the step by hand because the solver did not close it whole. The
+k-induction of the same assertions, one op per cycle at depth 3, ran for 12
+minutes on its one real step without an answer. Step queries that asserted
+each lemma after the op with no groups in between ran for more than 5
+minutes each and were stopped. With the work split into the groups above,
+and ``h_live_sets`` into one task per set, every query closes in well
+under a minute.
+
+Results
+-------
+
+Run times are wall times of ``make formal-scrub`` with two jobs on the
+development machine, shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``base``
+     - smtbmc, Bitwuzla
+     - BMC, 4
+     - pass
+     - 13 s
+   * - ``step_*`` (15 tasks)
+     - smtbmc, Bitwuzla
+     - one op from a free state
+     - pass, each
+     - up to 34 s each
+   * - ``reach_*``
+     - smtbmc, Bitwuzla
+     - BMC, 8
+     - all three reached
+     - 2 s each
+
+The whole job takes 3 minutes, much of it in the front end of its 19 tasks.
+
+Reachability
+------------
+
+Three ``reach_*`` tasks show that the environment admits the cases the proof
+is about, each expecting its assertion that the case never happens to fail.
+
+=====================  ======================================================  ======
+Task                   Case                                                    Step
+=====================  ======================================================  ======
+``reach_scrub``        a scrub visit clears a context                          3
+``reach_scrub_met``    a packet meets a context cleared in the scrubbed        4
+                       shadow and dead in the unscrubbed one
+``reach_shared``       a keyed packet finds its set full and uses the          4
+                       shared pair
+=====================  ======================================================  ======
+
+Simulation
+----------
+
+``formal/tb_pol_scrub.sv`` drives the harness with random legal ops in
+epochs that change the scrub share, keyed and metered shares, increments,
+tolerances and time advance, with rare jumps of up to 2^40 TAT units and a
+reset before times reach the bound. ``make test-formal-sva`` runs it for
+40,000 cycles on each seed, and ``make test-formal-sva-vl`` does the same in
+Verilator. The environment rules are assertions there, and
+the testbench fails if a run never clears a context, never has a packet meet
+a cleared context or never falls back to a shared pair. On seeds 1 to 3 a
+run meters about 25,000 packets, clears 4,700 to 6,300 ways, has 4,500 to
+6,000 packets meet a cleared way and 550 to 1,600 keyed packets fall back to
+a shared pair, and its op times pass 2^43 TAT units before a reset.
+
+Faults caught
+-------------
+
+With the scrub limit taken 2^40 TAT units above ``t_ref`` in a copy of
+``formal/kt_pol_rules.svh`` outside the repository, so that a visit can clear
+a live context, ``base`` fails ``outcome_equal`` and ``h_live_sets`` at
+step 4, and ``step_limit`` fails. In the simulator (``tb_pol_scrub``, seed 1)
+the same copy fails ``outcome_equal``, ``h_live_sets`` and ``h_live_pairs``.
+A limit of ``t_ref`` itself, without the tolerance, is not a fault for
+property 3, because the proof already covers a largest tolerance of 0.
+
+What is not proved
+------------------
+
+* Runs longer than 2^38 ns after a sweep, and a sweep at a time other than 0
+  (both argued above).
+* The pipe itself. Property 1 carries the result over to the design, but
+  the two harnesses are not joined in one proof. That the pipe's ops reach
+  the serial shadow with times that never fall follows from the time rule of
+  the pipe harness, by the argument under Environment.
+* Other sizes, classes above 3 and tags above two bits, as for the pipe.
