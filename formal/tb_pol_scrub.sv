@@ -39,7 +39,7 @@ module tb_pol_scrub;
   // ---------------------------------------------------------------------------
   // OP MIX
   // ---------------------------------------------------------------------------
-  // Percentages and ranges, redrawn every epoch
+  // Percentages and ranges, redrawn for every mix
   int unsigned scrub_pct;
   int unsigned keyed_pct;
   int unsigned metered_pct;
