@@ -659,7 +659,9 @@ hand in the ``KT_SCRUB_STEP`` form of the harness. There the shadows and the
 floor start free, the lemmas are assumed, and one op of the environment is
 applied. Each step task asserts one group of facts about that op and
 assumes only groups from tasks above it in the table, so the chain has no
-cycle. A reset returns to the state after the sweep. The lemmas therefore
+cycle. Each task first checks that its assumptions can be met, so none
+passes for want of a state, and checks that exactly its own assertions are
+kept. A reset returns to the state after the sweep. The lemmas therefore
 hold after every op, and ``outcome_equal`` holds for every packet, for any
 number of ops.
 
