@@ -752,8 +752,8 @@ reset before times reach the bound. ``make test-formal-sva`` runs it for
 Verilator. The environment rules are assertions there, and
 the testbench fails if a run never clears a context, never has a packet meet
 a cleared context or never falls back to a shared pair. On seeds 1 to 3 a
-run meters about 25,000 packets, clears 4,700 to 6,300 ways, has 4,500 to
-6,000 packets meet a cleared way and 550 to 1,600 keyed packets fall back to
+run meters 25,100 to 27,500 packets, clears 4,700 to 6,300 ways, has 4,500 to
+6,000 packets meet a cleared way and 550 to 1,610 keyed packets fall back to
 a shared pair, and its op times pass 2^43 TAT units before a reset.
 
 Faults caught
