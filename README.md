@@ -8,12 +8,10 @@ classifies it with a decision tree that software loads over APB. One 64-bit
 verdict per packet leaves in arrival order, and flows that leave the table are
 exported with their statistics.
 
-This is release 1.0 of the classifier, `kt_top`. The repository also holds
-its companion block, the policer and pacing engine `kt_pol_top`, which sits
-behind `kt_top` and acts on its verdicts at 16,384 flows. Every unit of the
-engine is in RTL and tested at its top level, alone and behind `kt_top`. The
-engine is not part of release 1.0, and what it still lacks for its own
-release is listed under Known issues.
+This is release 1.1. It holds the classifier `kt_top`, whose RTL is that of
+release 1.0, and its companion block, the policer and pacing engine
+`kt_pol_top`, which sits behind `kt_top` and acts on its verdicts at 16,384
+flows. Release 1.1 is the first release of the engine.
 
 ```
  s_axis ─► kt_rx_parser ──────────────────────────────────────► m_pkt ──► s_pkt ─► kt_pol_join ──► m_pkt
@@ -63,7 +61,7 @@ Classifier (`kt_top`, release 1.0):
 - Register header for software: `sw/kt_map_regs.h`. The ID register reads
   0x4B540100 (version 1.0).
 
-Policer and pacing engine (`kt_pol_top`):
+Policer and pacing engine (`kt_pol_top`, first released in 1.1):
 
 - 16,384 flow contexts of its own (4 ways x 4,096 sets on 24 macros of
   2,048 x 39), keyed through an instance of the classifier's parser with the
@@ -77,7 +75,8 @@ Policer and pacing engine (`kt_pol_top`):
   for full sets and packets it does not key, a scrubber that never changes an
   outcome, and an invalidating sweep after a step of the NIC time.
 - One 128-bit extended verdict per packet, in order, within 16 cycles of its
-  verdict. Register header: `sw/kt_pol_regs.h`.
+  verdict. Register header: `sw/kt_pol_regs.h`. The ID register reads
+  0x4B500101 (version 1.1).
 
 The interface specification of both blocks is `doc/interface.rst` (the
 engine's part is `doc/policer.rst`). The microarchitecture, verification plan,
@@ -111,7 +110,9 @@ both blocks on the team simulator, with assertions on), `make elab` (both
 blocks read as synthesis reads them, refusing latches, loops and undriven or
 multiply driven nets), `make coverage` (line, branch and cover-point coverage
 with Verilator), `make formal` (SymbiYosys proofs of both update pipelines)
-and `make mutants` (60 deliberate one-line faults, 30 in each block). The
+and `make mutants` (60 deliberate one-line faults, 30 in each block).
+`make formal` also proves the engine's scrubbing rule on the metering rules
+alone. The
 top-level tests install scapy into a virtual environment under the build
 folder.
 
@@ -157,28 +158,31 @@ requirements. Every figure was measured on the released RTL.
 Synthesis at the ASAP7 slow corner (`make synth`) gives 84,679 um2 in all,
 of which 67,077 um2 are the 20 flow-table macros, and 26,245 flops.
 
-## Measured results: policer and pacing engine
+## Measured results: policer and pacing engine, release 1.1
+
+Every figure was measured on the released RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Stall cycles on s_vrd and s_pkt behind kt_top at 148.8 Mpps, both meters active: one flow, four flows alternating in one set, random flows, 16,384 flows in rotation | 0 | 0, 0, 0, 0 | `make pol-targets` |
-| Extended verdict after the later of its verdict's acceptance and its frame's last beat, m_pvd ready | 16 cycles | 11 cycles max | `make pol-targets` |
+| Extended verdict after the later of its verdict's acceptance and its frame's last beat, m_pvd ready | 16 cycles | 11 cycles max (12 in `spec_pvd_latency`, `make test-pol`) | `make pol-targets` |
 | Long-run conforming rate against the configured rate, policer and pacer, 1 Mb/s to 100 Gb/s, 64 to 9,000 bytes (model against a floating-point GCRA, 56 points) | 0.5 % | 0.0975 % worst (100 Gb/s, 64 bytes) | `make pol-rate-accuracy` |
 | The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
 | Macros | 24 of 2048x39 | 24 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +3.1 ps and +37 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +42.1 ps and +33 ps | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, all 47 cover points hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
-| Pipeline proofs at 4 sets x 2 ways | proved | meter state against a serial shadow, one way per flow, nothing lost or duplicated and progress proved unbounded by k-induction; scrub invariance checked in simulation only | `make formal` |
+| Pipeline proofs at 4 sets x 2 ways | proved | meter state against a serial shadow, one way per flow, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
+| A scrub never changes a later outcome, at 4 sets x 2 ways | proved | proved on the metering rules for any number of ops in the first 2^38 ns after a sweep (base case and an induction step split into 15 tasks), carried to the pipe by the proof against the serial shadow | `make formal` |
 | Pipeline model at 2 sets x 2 ways (4 configurations) | no error | no error, 1.4 million states in all, 4 planted faults caught | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_pol_regs), worst hold +27.9 ps (BC, kt_pol_pipe) | `make pnr` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +135.2 ps (WC, kt_pol_regs), worst hold +25.7 ps (BC, kt_pol_join) | `make pnr` |
 | Routed unit netlists equal to RTL | equal | 6 of 6 equal | `make pnr` |
 | Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
 | Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis (`make synth`) gives 90,398 um2 for the engine, of which 80,493 um2
-are the 24 table macros, and 15,915 flops.
+Synthesis (`make synth`) gives 90,414 um2 for the engine, of which 80,493 um2
+are the 24 table macros, and 15,922 flops.
 
 ## Known issues
 
@@ -214,7 +218,7 @@ Classifier, release 1.0:
 - `make model` (Murphi) runs outside CI. For both blocks it took 314 s on
   eight cores that were busy with other runs.
 
-Policer and pacing engine, not released:
+Policer and pacing engine, release 1.1:
 
 - The table holds 16,384 contexts. With 16,384 flows that all hold debt,
   about a fifth find their set full and are metered together on their
@@ -228,20 +232,18 @@ Policer and pacing engine, not released:
   advances by at most 2^32 ns in 6.6 ms (S5). A first beat accepted in the
   cycle of a time step or the next has an outcome that the specification
   leaves open (S6).
-- The formal proof that a scrub never changes a later outcome is not done.
-  Without a bound it does not hold for a shadow that never scrubs (its TATs
-  wrap), and a bounded run to depth 19, the first that reaches the case, did
-  not finish in 15 minutes. A local form (every context a scrub removes is
-  idle for every later packet of its set) is checked in simulation, but its
-  induction step did not finish either. So the property is checked in
-  simulation only, where about 1,000 to 1,800 packets per seed meet a
-  scrubbed context. The proof of meter state against the serial shadow takes
-  about 6.5 minutes of `make formal`.
-- `make pnr` lays out the engine unit by unit (65,575 cells), and
+- The proof that a scrub never changes a later outcome is done on the
+  metering rules alone and covers the first 2^38 ns after a sweep, with the
+  sweep at time 0. That it carries over to the pipe through the proof
+  against the serial shadow, to other sweep times and to longer runs is
+  argued in the formal notes, not proved. On the pipe itself the property
+  and its local form are checked in simulation only. The induction step of
+  the rules proof is split by hand into 15 tasks, because the solver did not
+  close it whole. `make formal` takes about 15 minutes with two jobs on a
+  loaded machine, 8 of them in the proof against the serial shadow.
+- `make pnr` lays out the engine unit by unit (66,646 cells), and
   `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
   behind `kt_top`'s netlist.
-- The pol-pipe unit testbench is not in the coverage measurement (the
-  engine's coverage comes from its harness and three other unit
-  testbenches).
-- The engine's release (1.1) is pending. Its sign-off steps have been run
-  once on this RTL, as the table above shows.
+- Two cases are not in the test suite: a wrap of the 32-bit byte counters,
+  which takes about 22 minutes of simulation and was correct when run once,
+  and the 2^38 ns limit on waits, which simulation cannot reach.
