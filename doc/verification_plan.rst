@@ -481,7 +481,9 @@ and the engine. A test either chains the engine behind ``kt_top`` or drives
 cycle it checks ``m_pkt`` beat by beat, every extended verdict in order
 against the model, the hold rules of both output streams, that no input ready
 follows its valid, and every APB read and PSLVERR of the engine. Counter reads
-in traffic must lie within the events of the last five cycles. Each test runs
+in traffic must lie within the events of the last five cycles, one cycle
+looser than the specification's four, which ``spec_counter_latency`` checks
+exactly. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
