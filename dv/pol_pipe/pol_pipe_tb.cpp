@@ -908,7 +908,7 @@ int main(int argc, char** argv) {
   std::printf("pol-pipe: %u passed, %u failed\n", passed, failed);
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write(
-      ("coverage_pol_pipe_" + std::to_string(seed) + ".dat").c_str());
+      ("coverage_pol_pipe_" + std::to_string(args.seed) + ".dat").c_str());
 #endif
   return failed == 0 && passed > 0 ? 0 : 1;
 }
