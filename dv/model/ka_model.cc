@@ -1,0 +1,149 @@
+#include "ka_model.h"
+
+#include <cstdio>
+#include <stdexcept>
+
+namespace ka {
+
+namespace {
+
+constexpr size_t kHistory = 64;  // programs kept for late verdicts
+
+bool in_range(uint16_t value, uint16_t low, uint16_t high) { return value >= low && value <= high; }
+
+}  // namespace
+
+// MATCHING
+bool prefix_match(const Address &value, unsigned length, const Address &address) {
+  const Address mask = prefix_mask(length);
+  return (value & mask) == (address & mask);
+}
+
+bool rule_matches(const Rule &rule, const Key &key) {
+  if (key.kind != FrameKind::ip) return false;
+  if (!(rule.versions & (key.ipv6 ? kVersionIpv6 : kVersionIpv4))) return false;
+  if (!((rule.ports >> (key.port & 3)) & 1)) return false;
+  if (!((rule.l4_states >> unsigned(key.l4)) & 1)) return false;
+  if (!rule.proto_any && rule.proto != key.proto) return false;
+  if (!prefix_match(rule.src, rule.src_length, key.saddr)) return false;
+  if (!prefix_match(rule.dst, rule.dst_length, key.daddr)) return false;
+  if (rule.ranges_full()) return true;
+  return key.l4 == L4State::present && in_range(key.sport, rule.sport_low, rule.sport_high) &&
+         in_range(key.dport, rule.dport_low, rule.dport_high);
+}
+
+int first_match(const RuleList &rules, const Key &key) {
+  for (size_t i = 0; i < rules.size(); ++i)
+    if (rule_matches(rules[i], key)) return int(i);
+  return -1;
+}
+
+int lowest_priority_match(const RuleList &rules, const Key &key) {
+  int best = -1;
+  for (size_t i = 0; i < rules.size(); ++i)
+    if (rule_matches(rules[i], key) && (best < 0 || rules[i].priority < rules[size_t(best)].priority))
+      best = int(i);
+  return best;
+}
+
+void number_rules(RuleList &rules, uint16_t gap, uint16_t first_id) {
+  if (gap == 0 || (rules.size() + 1) * size_t(gap) > 0xFFFF)
+    throw std::invalid_argument("rule priorities do not fit 16 bits with this gap");
+  for (size_t i = 0; i < rules.size(); ++i) {
+    rules[i].priority = uint16_t((i + 1) * gap);
+    rules[i].id = uint16_t(first_id + i);
+  }
+}
+
+std::string Rule::text() const {
+  char buffer[256];
+  const char *versions_text = versions == (kVersionIpv4 | kVersionIpv6) ? "any" : versions == kVersionIpv4 ? "v4"
+                              : versions == kVersionIpv6                ? "v6"
+                                                                        : "none";
+  std::snprintf(buffer, sizeof buffer,
+                "id %u prio %u %s %s/%u > %s/%u proto %s%u sport %u-%u dport %u-%u ports %x l4 %x action %u", id,
+                priority, versions_text, src.text().c_str(), src_length, dst.text().c_str(), dst_length,
+                proto_any ? "any/" : "", proto, sport_low, sport_high, dport_low, dport_high, ports, l4_states,
+                action);
+  return buffer;
+}
+
+// VERDICT
+std::string Verdict::text() const {
+  static const char *outcomes[] = {"hit", "miss", "non_ip", "unparsed"};
+  char buffer[160];
+  std::snprintf(buffer, sizeof buffer, "%s action %u rule %u gen %u%s%s", outcomes[unsigned(outcome) & 3], action,
+                rule_id, generation, unprogrammed ? " unprogrammed" : "", node_error ? " node_error" : "");
+  return buffer;
+}
+
+bool Verdict::operator==(const Verdict &other) const {
+  return outcome == other.outcome && action == other.action && rule_id == other.rule_id &&
+         generation == other.generation && unprogrammed == other.unprogrammed && node_error == other.node_error;
+}
+
+Verdict lookup(const Program &program, const Key &key) {
+  Verdict verdict;
+  switch (key.kind) {
+    case FrameKind::non_ip:
+      verdict.outcome = Outcome::non_ip;
+      verdict.action = program.defaults.non_ip;
+      return verdict;
+    case FrameKind::unparsed:
+      verdict.outcome = Outcome::unparsed;
+      verdict.action = program.defaults.unparsed;
+      return verdict;
+    case FrameKind::ip:
+      break;
+  }
+  const int index = first_match(program.rules, key);
+  if (index < 0) {
+    verdict.outcome = Outcome::miss;
+    verdict.action = program.defaults.miss;
+    return verdict;
+  }
+  const Rule &rule = program.rules[size_t(index)];
+  verdict.outcome = Outcome::hit;
+  verdict.action = rule.action;
+  verdict.rule_id = rule.id;
+  return verdict;
+}
+
+// GENERATIONS
+void Generations::reset(const Defaults &reset_defaults) {
+  history_.clear();
+  current_ = 0;
+  programmed_ = false;
+  commits_ = 0;
+  Entry entry;
+  entry.program.defaults = reset_defaults;
+  history_.push_back(entry);
+}
+
+uint8_t Generations::commit(const Program &program) {
+  ++commits_;
+  current_ = uint8_t(current_ + 1);
+  programmed_ = true;
+  history_.push_back({commits_, current_, true, program});
+  if (history_.size() > kHistory) history_.pop_front();
+  return current_;
+}
+
+std::optional<Verdict> Generations::expect(const Key &key, uint8_t generation, uint64_t earliest) const {
+  for (const Entry &entry : history_) {
+    if (entry.serial < earliest || entry.generation != generation) continue;
+    Verdict verdict = lookup(entry.program, key);
+    verdict.generation = entry.generation;
+    verdict.unprogrammed = !entry.programmed;
+    return verdict;
+  }
+  return std::nullopt;
+}
+
+const Program &Generations::program(uint64_t serial) const {
+  for (const Entry &entry : history_)
+    if (entry.serial == serial) return entry.program;
+  throw std::out_of_range("program no longer kept");
+}
+
+}  // namespace ka

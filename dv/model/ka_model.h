@@ -1,0 +1,180 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <optional>
+#include <string>
+#include <vector>
+
+namespace ka {
+
+// KEY
+constexpr unsigned kChunks = 19;
+constexpr unsigned kExtLimit = 56;  // bytes of IPv6 extension headers walked
+
+enum class L4State : uint8_t { present = 0, absent = 1, unknown = 2 };
+enum class FrameKind : uint8_t { ip = 0, non_ip = 1, unparsed = 2 };
+
+// 128-bit address, IPv4 in the low 32 bits
+struct Address {
+  uint64_t high = 0;
+  uint64_t low = 0;
+
+  static Address ipv4(uint32_t value) { return {0, value}; }
+  static Address from_bytes(const uint8_t *bytes);  // 16 bytes, network order
+  bool operator==(const Address &other) const { return high == other.high && low == other.low; }
+  bool operator!=(const Address &other) const { return !(*this == other); }
+  bool operator<(const Address &other) const {
+    return high != other.high ? high < other.high : low < other.low;
+  }
+  Address plus(uint64_t value) const;   // wraps at 2^128
+  Address minus(uint64_t value) const;  // wraps at 2^128
+  uint16_t chunk(unsigned index) const;  // 0 is bits 127:112
+  std::string text() const;
+};
+
+// Top `length` bits of ones
+Address prefix_mask(unsigned length);
+Address operator&(const Address &a, const Address &b);
+Address operator|(const Address &a, const Address &b);
+Address operator~(const Address &a);
+
+struct Key {
+  FrameKind kind = FrameKind::non_ip;
+  uint8_t port = 0;
+  bool ipv6 = false;
+  L4State l4 = L4State::present;
+  uint8_t proto = 0;
+  uint16_t sport = 0;
+  uint16_t dport = 0;
+  Address saddr;
+  Address daddr;
+
+  std::array<uint16_t, kChunks> chunks() const;
+  std::string text() const;
+  bool operator==(const Key &other) const { return chunks() == other.chunks() && kind == other.kind; }
+};
+
+// Bytes of a frame that count as received: all of them, or those before the
+// first beat with a keep fault (-1 for none)
+size_t received_bytes(size_t frame_bytes, int keep_fault_beat);
+
+// Key of a frame from its bytes. port_mode selects the 4x25G port numbering.
+Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tuser, bool port_mode);
+
+// RULES
+constexpr unsigned kVersionIpv4 = 1u << 0;
+constexpr unsigned kVersionIpv6 = 1u << 1;
+constexpr unsigned kL4Present = 1u << 0;
+constexpr unsigned kL4Absent = 1u << 1;
+constexpr unsigned kL4Unknown = 1u << 2;
+constexpr unsigned kL4Any = kL4Present | kL4Absent | kL4Unknown;
+constexpr unsigned kPortsAny = 0xF;
+
+struct Rule {
+  uint8_t versions = kVersionIpv4 | kVersionIpv6;
+  Address src;
+  uint8_t src_length = 0;  // 0 to 128, IPv4 /L as 96 + L
+  Address dst;
+  uint8_t dst_length = 0;
+  bool proto_any = true;
+  uint8_t proto = 0;
+  uint16_t sport_low = 0;
+  uint16_t sport_high = 0xFFFF;
+  uint16_t dport_low = 0;
+  uint16_t dport_high = 0xFFFF;
+  uint8_t ports = kPortsAny;  // ingress-port mask
+  uint8_t l4_states = kL4Any;
+  uint16_t priority = 0;
+  uint16_t id = 0;
+  uint8_t action = 0;
+
+  bool ranges_full() const {
+    return sport_low == 0 && sport_high == 0xFFFF && dport_low == 0 && dport_high == 0xFFFF;
+  }
+  std::string text() const;
+};
+
+bool prefix_match(const Address &value, unsigned length, const Address &address);
+bool rule_matches(const Rule &rule, const Key &key);
+
+// Rule list in software order. Priorities must rise along the list.
+using RuleList = std::vector<Rule>;
+
+// Index of the first rule that the key matches, or -1
+int first_match(const RuleList &rules, const Key &key);
+// The same by the lowest priority value, for checking the list's order
+int lowest_priority_match(const RuleList &rules, const Key &key);
+
+// Distinct priorities rising with the list, `gap` apart, and IDs from `first_id`
+void number_rules(RuleList &rules, uint16_t gap, uint16_t first_id = 1);
+
+// VERDICT
+enum class Outcome : uint8_t { hit = 0, miss = 1, non_ip = 2, unparsed = 3 };
+
+struct Defaults {
+  uint8_t miss = 0;
+  uint8_t non_ip = 0;
+  uint8_t unparsed = 0;
+};
+
+struct Program {
+  RuleList rules;
+  Defaults defaults;
+};
+
+struct Verdict {
+  Outcome outcome = Outcome::miss;
+  uint8_t action = 0;
+  uint16_t rule_id = 0;
+  uint8_t generation = 0;
+  bool unprogrammed = false;
+  bool node_error = false;
+
+  std::string text() const;
+  bool operator==(const Verdict &other) const;
+};
+
+// Verdict of one key under one program, generation and flags left to the caller
+Verdict lookup(const Program &program, const Key &key);
+
+// GENERATIONS
+// Programs by generation: the reset program, then one per COMMIT. A packet's
+// verdict is checked against the program of the generation it carries, which
+// must lie between the generations committed before and after its lookup.
+class Generations {
+ public:
+  explicit Generations(const Defaults &reset_defaults = {}) { reset(reset_defaults); }
+
+  void reset(const Defaults &reset_defaults);
+  // Returns the new generation
+  uint8_t commit(const Program &program);
+  uint8_t current() const { return current_; }
+  bool programmed() const { return programmed_; }
+  uint64_t commits() const { return commits_; }
+  // Committed count, for bounds: the n-th program since reset
+  uint64_t serial() const { return commits_; }
+
+  // Expected verdict of a key looked up under generation `generation`, which
+  // must be one of the programs committed from serial `earliest` to the
+  // current one. Returns nothing if it is not.
+  std::optional<Verdict> expect(const Key &key, uint8_t generation, uint64_t earliest) const;
+
+  // Program of a serial number, for tests that look at the list
+  const Program &program(uint64_t serial) const;
+
+ private:
+  struct Entry {
+    uint64_t serial = 0;
+    uint8_t generation = 0;
+    bool programmed = false;
+    Program program;
+  };
+  std::deque<Entry> history_;
+  uint8_t current_ = 0;
+  bool programmed_ = false;
+  uint64_t commits_ = 0;
+};
+
+}  // namespace ka
