@@ -3,6 +3,7 @@
 // build uses all of them.
 lint_off -rule UNUSEDPARAM -file "*/rtl/kt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/rtl/kt_pol_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/rtl/kt_acl_pkg.sv"
 // Assertions sample rst_ni in their disable condition, which Verilator counts
 // as a synchronous use of the asynchronous reset.
 lint_off -rule SYNCASYNCNET
