@@ -686,3 +686,8 @@ Policer and pacing engine
 =========================
 
 .. include:: policer.rst
+
+Prefix and range ACL
+====================
+
+.. include:: acl.rst
