@@ -71,19 +71,63 @@ std::string Rule::text() const {
 // VERDICT
 std::string Verdict::text() const {
   static const char *outcomes[] = {"hit", "miss", "non_ip", "unparsed"};
-  char buffer[160];
-  std::snprintf(buffer, sizeof buffer, "%s action %u rule %u gen %u%s%s", outcomes[unsigned(outcome) & 3], action,
-                rule_id, generation, unprogrammed ? " unprogrammed" : "", node_error ? " node_error" : "");
+  char buffer[200];
+  std::snprintf(buffer, sizeof buffer, "%s action %u rule %u gen %u l4 %u v%c port %u%s%s", outcomes[unsigned(outcome) & 3],
+                action, rule_id, generation, unsigned(l4), ipv6 ? '6' : '4', port, unprogrammed ? " unprogrammed" : "",
+                node_error ? " error" : "");
   return buffer;
 }
 
-bool Verdict::operator==(const Verdict &other) const {
-  return outcome == other.outcome && action == other.action && rule_id == other.rule_id &&
-         generation == other.generation && unprogrammed == other.unprogrammed && node_error == other.node_error;
+uint64_t Verdict::pack() const {
+  uint64_t word = rule_id;
+  word |= uint64_t(action) << 16;
+  word |= uint64_t(generation) << 24;
+  word |= uint64_t(outcome == Outcome::hit) << 32;
+  word |= uint64_t(outcome == Outcome::non_ip) << 33;
+  word |= uint64_t(outcome == Outcome::unparsed) << 34;
+  word |= uint64_t(unprogrammed) << 35;
+  word |= uint64_t(node_error) << 36;
+  word |= uint64_t(unsigned(l4) & 3) << 37;
+  word |= uint64_t(ipv6) << 39;
+  word |= uint64_t(port & 3) << 40;
+  return word;
 }
 
-Verdict lookup(const Program &program, const Key &key) {
+// A word with more than one outcome bit, or reserved bits set, does not
+// unpack to itself, so a comparison of packed words catches it
+Verdict Verdict::unpack(uint64_t word) {
   Verdict verdict;
+  verdict.rule_id = uint16_t(word);
+  verdict.action = uint8_t(word >> 16);
+  verdict.generation = uint8_t(word >> 24);
+  verdict.outcome = (word >> 32 & 1) ? Outcome::hit
+                    : (word >> 33 & 1) ? Outcome::non_ip
+                    : (word >> 34 & 1) ? Outcome::unparsed
+                                       : Outcome::miss;
+  verdict.unprogrammed = word >> 35 & 1;
+  verdict.node_error = word >> 36 & 1;
+  verdict.l4 = L4State(word >> 37 & 3);
+  verdict.ipv6 = word >> 39 & 1;
+  verdict.port = uint8_t(word >> 40 & 3);
+  return verdict;
+}
+
+namespace {
+
+Verdict key_fields(const Key &key) {
+  Verdict verdict;
+  verdict.port = key.port;
+  if (key.kind == FrameKind::ip) {
+    verdict.l4 = key.l4;
+    verdict.ipv6 = key.ipv6;
+  }
+  return verdict;
+}
+
+}  // namespace
+
+Verdict lookup(const Program &program, const Key &key) {
+  Verdict verdict = key_fields(key);
   switch (key.kind) {
     case FrameKind::non_ip:
       verdict.outcome = Outcome::non_ip;

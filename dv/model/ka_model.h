@@ -131,13 +131,62 @@ struct Verdict {
   uint8_t generation = 0;
   bool unprogrammed = false;
   bool node_error = false;
+  L4State l4 = L4State::present;  // zero for NON_IP and UNPARSED
+  bool ipv6 = false;
+  uint8_t port = 0;
 
+  uint64_t pack() const;
+  static Verdict unpack(uint64_t word);
   std::string text() const;
-  bool operator==(const Verdict &other) const;
+  bool operator==(const Verdict &other) const { return pack() == other.pack(); }
+  bool operator!=(const Verdict &other) const { return !(*this == other); }
 };
 
 // Verdict of one key under one program, generation and flags left to the caller
 Verdict lookup(const Program &program, const Key &key);
+
+// ROWS AS SOFTWARE WRITES THEM
+constexpr unsigned kRuleWords = 14;  // RULE_WORD[0..13], word 13 last
+constexpr unsigned kNodes = 2048;    // per level
+constexpr unsigned kSlots = 2048;
+constexpr unsigned kLevels = 7;      // level memories below the roots
+
+std::array<uint32_t, kRuleWords> rule_words(const Rule &rule);
+Rule rule_from_words(const std::array<uint32_t, kRuleWords> &words);
+
+struct Node {
+  bool leaf = true;
+  uint16_t base = 0;  // internal
+  uint8_t width = 0;
+  uint8_t shift = 0;
+  uint8_t chunk = 0;
+  uint8_t count = 0;  // leaf
+  std::array<uint16_t, 3> slots{};
+
+  uint64_t word() const;  // 39 bits
+  static Node from_word(uint64_t word);
+  // Legal as an internal node at `level` (0 for a root)
+  bool legal_inner(unsigned level) const;
+};
+
+// Program as the hardware holds it: roots, quota, defaults, and the rows
+// software has written. Rows never written are absent.
+struct Image {
+  std::array<uint64_t, 2> roots{};
+  std::array<uint8_t, 2> quota{};
+  Defaults defaults;
+  std::vector<std::vector<int64_t>> nodes;  // [level 1..7][index], -1 never written
+  std::vector<std::optional<Rule>> rules;
+
+  Image();
+  void write_node(unsigned level, unsigned index, const Node &node) {
+    nodes[level][index] = int64_t(node.word());
+  }
+};
+
+// Verdict of the candidate rules that the two walks reach. Returns nothing
+// when a walk reaches a row or slot that was never written.
+std::optional<Verdict> walk_lookup(const Image &image, const Key &key);
 
 // GENERATIONS
 // Programs by generation: the reset program, then one per COMMIT. A packet's

@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "ka_build.h"
 #include "ka_frames.h"
 #include "ka_model.h"
 #include "ka_rulegen.h"
@@ -543,6 +544,189 @@ void test_generators() {
               states[0], states[1], states[2]);
 }
 
+
+// ROWS AND VERDICT WORDS
+void test_rows() {
+  section("verdict, rule and node words");
+  Verdict verdict;
+  verdict.outcome = Outcome::hit;
+  verdict.action = 0x5A;
+  verdict.rule_id = 0x1234;
+  verdict.generation = 7;
+  verdict.l4 = L4State::absent;
+  verdict.ipv6 = true;
+  verdict.port = 3;
+  expect_equal(verdict.pack(), 0x3A1075A1234ull, "verdict word of a hit");
+  expect_true(Verdict::unpack(verdict.pack()) == verdict, "verdict word unpacks");
+  verdict = Verdict{};
+  verdict.outcome = Outcome::unparsed;
+  verdict.unprogrammed = true;
+  verdict.port = 1;
+  expect_equal(verdict.pack(), 0x10C00000000ull, "verdict word of an unparsed frame before the first commit");
+  expect_equal(Verdict::unpack(0x3ull << 32).pack(), 1ull << 32, "two outcome bits do not unpack to themselves");
+
+  Rule rule;
+  rule.src = Address{0x0123456789ABCDEFull, 0xFEDCBA9876543210ull};
+  rule.src_length = 0x80;
+  rule.dst_length = 0x60;
+  rule.sport_low = 0x1111;
+  rule.sport_high = 0x2222;
+  rule.dport_low = 0x3333;
+  rule.dport_high = 0x4444;
+  rule.proto = 0x55;
+  rule.proto_any = true;
+  rule.ports = 0x9;
+  rule.l4_states = 0x5;
+  rule.versions = 0x3;
+  rule.priority = 0xABCD;
+  rule.id = 0xBEEF;
+  rule.action = 0x77;
+  const auto words = rule_words(rule);
+  expect_equal(words[0], 0x76543210, "word 0 is SADDR bits 31:0");
+  expect_equal(words[3], 0x01234567, "word 3 is SADDR bits 127:96");
+  expect_equal(words[8], 0x11116080, "word 8 holds SLEN, DLEN and SPORT_LO");
+  expect_equal(words[9], 0x33332222, "word 9 holds SPORT_HI and DPORT_LO");
+  // DPORT_HI, PROTO 343:336, PROTO_ANY 344, PORT_MASK 348:345, L4_STATES 351:349
+  expect_equal(words[10], 0x4444u | 0x55u << 16 | 1u << 24 | 0x9u << 25 | 0x5u << 29, "word 10");
+  // VERSIONS 353:352, PRIORITY 369:354, RULE_ID 385:370, ACTION 393:386
+  expect_equal(words[11], 0x3u | 0xABCDu << 2 | (0xBEEFu & 0x3FFF) << 18, "word 11");
+  expect_equal(words[12], 0xBEEFu >> 14 | 0x77u << 2, "word 12");
+  expect_equal(words[13], 0, "word 13 reserved bits");
+  const Rule back = rule_from_words(words);
+  expect_true(back.text() == rule.text() && back.src == rule.src, "rule words unpack");
+
+  Node leaf;
+  leaf.count = 3;
+  leaf.slots = {1, 2, 2047};
+  expect_equal(leaf.word(), 1ull << 38 | 3ull << 33 | 2047ull << 22 | 2ull << 11 | 1, "leaf word");
+  expect_equal(Node{}.word() >> 32, 0x40, "the high word 0x40 is an empty leaf");
+  Node inner;
+  inner.leaf = false;
+  inner.chunk = 18;
+  inner.shift = 5;
+  inner.width = 11;
+  inner.base = 0;
+  expect_equal(inner.word(), 18ull << 20 | 5ull << 16 | 11ull << 12, "internal node word");
+  expect_true(inner.legal_inner(0), "chunk 18, shift 5, width 11 is legal");
+  expect_true(!inner.legal_inner(7), "an internal node at level 7 is not");
+  inner.shift = 6;
+  expect_true(!inner.legal_inner(1), "shift 6 with width 11 passes bit 15");
+  inner.shift = 0;
+  inner.width = 4;
+  inner.base = 8;
+  expect_true(!inner.legal_inner(1), "base 8 is not a multiple of 16");
+  inner.base = 16;
+  expect_true(inner.legal_inner(1), "base 16 with width 4");
+  inner.chunk = 19;
+  expect_true(!inner.legal_inner(1), "chunk 19");
+  inner.chunk = 0;
+  inner.width = 0;
+  expect_true(!inner.legal_inner(1), "width 0");
+  inner.width = 12;
+  inner.base = 0;
+  expect_true(!inner.legal_inner(1), "width 12");
+}
+
+// CANDIDATE WALK OF HAND-BUILT AND GENERATED TREES
+void test_walk() {
+  section("candidate walk");
+  Image image;
+  image.defaults = {0x10, 0x20, 0x30};
+  image.quota = {2, 1};
+  // T0 root cuts source bits 31:28 (chunk 9, shift 12, width 4) into level 1 at 16
+  Node root;
+  root.leaf = false;
+  root.chunk = 9;
+  root.shift = 12;
+  root.width = 4;
+  root.base = 16;
+  image.roots[0] = root.word();
+  for (unsigned i = 0; i < 16; ++i) image.write_node(1, 16 + i, Node{});
+  Rule ten;
+  ten.src = v4(10, 0, 0, 0);
+  ten.src_length = 104;
+  ten.priority = 5;
+  ten.id = 1;
+  ten.action = 0xA;
+  Rule any;
+  any.priority = 9;
+  any.id = 2;
+  any.action = 0xB;
+  image.rules[100] = ten;
+  image.rules[101] = any;
+  Node leaf;
+  leaf.count = 2;
+  leaf.slots = {101, 100, 0};
+  image.write_node(1, 16 + 0, leaf);  // 0.0.0.0/4 holds 10/8
+  Node t1;
+  t1.count = 1;
+  t1.slots = {101, 0, 0};
+  image.roots[1] = t1.word();
+
+  const Key key10 = tcp4(v4(10, 1, 1, 1), v4(1, 1, 1, 1), 1, 2);
+  auto verdict = walk_lookup(image, key10);
+  expect_true(verdict && verdict->rule_id == 1 && !verdict->node_error, "10.1.1.1: lowest priority of three candidates");
+  verdict = walk_lookup(image, tcp4(v4(20, 1, 1, 1), v4(1, 1, 1, 1), 1, 2));
+  expect_true(verdict && verdict->rule_id == 2, "20.1.1.1: T1's rule");
+
+  // A leaf above its quota ends that walk as an empty leaf with the error flag
+  image.quota = {1, 1};
+  verdict = walk_lookup(image, key10);
+  expect_true(verdict && verdict->rule_id == 2 && verdict->node_error, "T0 leaf above quota 1");
+  image.quota = {2, 0};
+  verdict = walk_lookup(image, key10);
+  expect_true(verdict && verdict->rule_id == 1 && verdict->node_error, "T1 root leaf above quota 0");
+  image.quota = {2, 1};
+  // An illegal internal node in level 1
+  Node bad;
+  bad.leaf = false;
+  bad.chunk = 25;
+  bad.width = 14;
+  image.nodes[1][16] = int64_t(bad.word());
+  verdict = walk_lookup(image, key10);
+  expect_true(verdict && verdict->rule_id == 2 && verdict->node_error, "chunk 25, width 14 in level 1");
+  image.nodes[1][16] = -1;
+  expect_true(!walk_lookup(image, key10).has_value(), "a row never written leaves the walk unknown");
+
+  section("test programs against the linear search");
+  std::mt19937_64 rng(23);
+  unsigned built = 0;
+  unsigned keys = 0;
+  unsigned wrong = 0;
+  unsigned tried = 0;
+  for (gen::Kind kind : gen::kinds()) {
+    for (unsigned arena = 0; arena < 4; ++arena) {
+      ++tried;
+      const RuleList rules = gen::generate(kind, arena < 2 ? 12 : 40, 40 + arena);
+      build::Options options;
+      options.arena = arena % 2;
+      const build::Built program = build::compile(rules, options);
+      if (!program.fits) {
+        std::printf("  %s, %zu rules: does not fit (%s)\n", gen::kind_name(kind), rules.size(),
+                    program.reason.c_str());
+        continue;
+      }
+      ++built;
+      Program list;
+      list.rules = rules;
+      list.defaults = {1, 2, 3};
+      const Image image = program.apply(Image{}, list.defaults);
+      for (const Key &key : frames::edge_keys(rules, rng, 2000)) {
+        ++keys;
+        const auto walked = walk_lookup(image, key);
+        if (!walked || *walked != lookup(list, key)) {
+          if (++wrong <= 5)
+            std::printf("  %s: %s walks to %s, list gives %s\n", gen::kind_name(kind), key.text().c_str(),
+                        walked ? walked->text().c_str() : "unknown", lookup(list, key).text().c_str());
+        }
+      }
+    }
+  }
+  expect_true(built * 2 >= tried, "most small generated sets build");
+  expect_equal(wrong, 0, "keys whose walk differs from the linear search");
+  std::printf("  %u programs, %u keys\n", built, keys);
+}
+
 }  // namespace
 
 int main() {
@@ -554,6 +738,8 @@ int main() {
   test_generations();
   test_keys();
   test_generators();
+  test_rows();
+  test_walk();
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
 }

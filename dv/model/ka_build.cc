@@ -1,0 +1,375 @@
+#include "ka_build.h"
+
+#include <algorithm>
+#include <stdexcept>
+
+namespace ka::build {
+
+namespace {
+
+constexpr unsigned kSourcePortChunk = 1;
+constexpr unsigned kDestinationPortChunk = 2;
+constexpr unsigned kSourceChunk = 3;
+constexpr unsigned kDestinationChunk = 11;
+constexpr unsigned kChunkBits = 16;
+
+// Keys that reach a node: fixed bits of each address, and a top-bit prefix
+// of each L4 port
+struct Region {
+  std::array<Address, 2> mask;   // source, destination
+  std::array<Address, 2> value;
+  std::array<unsigned, 2> port_length{};  // source, destination port
+  std::array<uint16_t, 2> port_value{};
+  uint16_t head_mask = 0;  // fixed bits of chunk 0
+  uint16_t head_value = 0;
+};
+
+// Fields of chunk 0
+struct HeadField {
+  unsigned shift;
+  unsigned width;
+};
+constexpr HeadField kProto{0, 8};
+constexpr HeadField kPort{8, 2};
+constexpr HeadField kVersion{10, 1};
+constexpr HeadField kState{11, 2};
+
+unsigned head_bits(uint16_t word, const HeadField &field) { return (word >> field.shift) & ((1u << field.width) - 1); }
+
+// Values of a small field that the region still allows, as a bit set
+unsigned allowed(const Region &region, const HeadField &field, unsigned values) {
+  const unsigned mask = head_bits(region.head_mask, field);
+  const unsigned value = head_bits(region.head_value, field);
+  unsigned set = 0;
+  for (unsigned v = 0; v < values; ++v)
+    if ((v & mask) == (value & mask)) set |= 1u << v;
+  return set;
+}
+
+bool proto_overlaps(const Rule &rule, const Region &region) {
+  const unsigned mask = head_bits(region.head_mask, kProto);
+  return rule.proto_any || (rule.proto & mask) == (head_bits(region.head_value, kProto) & mask);
+}
+
+Address rule_mask(const Rule &rule, unsigned which) {
+  return prefix_mask(std::min(128u, unsigned(which ? rule.dst_length : rule.src_length)));
+}
+
+Address rule_value(const Rule &rule, unsigned which) {
+  return (which ? rule.dst : rule.src) & rule_mask(rule, which);
+}
+
+uint16_t port_low(const Region &region, unsigned which) { return region.port_value[which]; }
+
+uint16_t port_high(const Region &region, unsigned which) {
+  return uint16_t(region.port_value[which] | (0xFFFFu >> region.port_length[which]));
+}
+
+// An IPv4 key has zeros above bit 31 of both addresses, so once the region
+// fixes the version to IPv4 those bits count as fixed
+Region effective(const Region &region) {
+  Region result = region;
+  if (allowed(region, kVersion, 2) == 1) {
+    const Address high = prefix_mask(96);
+    for (unsigned which = 0; which < 2; ++which) {
+      result.mask[which] = result.mask[which] | high;
+      result.value[which] = result.value[which] & ~high;
+    }
+  }
+  return result;
+}
+
+bool overlaps(const Rule &rule, const Region &given) {
+  const Region region = effective(given);
+  if (!(rule.versions & allowed(region, kVersion, 2)) || !(rule.ports & allowed(region, kPort, 4)) ||
+      !(rule.l4_states & allowed(region, kState, 3)) || !proto_overlaps(rule, region))
+    return false;
+  for (unsigned which = 0; which < 2; ++which) {
+    const Address both = rule_mask(rule, which) & region.mask[which];
+    if ((rule_value(rule, which) & both) != (region.value[which] & both)) return false;
+    const uint16_t low = which ? rule.dport_low : rule.sport_low;
+    const uint16_t high = which ? rule.dport_high : rule.sport_high;
+    if (!rule.ranges_full() && (high < port_low(region, which) || low > port_high(region, which))) return false;
+  }
+  return true;
+}
+
+// Matches every key of the region, so later rules there are never first
+bool covers(const Rule &rule, const Region &given) {
+  const Region region = effective(given);
+  for (unsigned which = 0; which < 2; ++which) {
+    const Address mask = rule_mask(rule, which);
+    if ((mask & region.mask[which]) != mask) return false;
+  }
+  const unsigned versions = allowed(region, kVersion, 2);
+  const unsigned ports = allowed(region, kPort, 4);
+  const unsigned states = allowed(region, kState, 3);
+  const bool proto = rule.proto_any || (head_bits(region.head_mask, kProto) == 0xFF &&
+                                        head_bits(region.head_value, kProto) == rule.proto);
+  return (rule.versions & versions) == versions && (rule.ports & ports) == ports &&
+         (rule.l4_states & states) == states && proto && rule.ranges_full();
+}
+
+int highest_bit(const Address &bits) {
+  if (bits.high) return 64 + 63 - __builtin_clzll(bits.high);
+  if (bits.low) return 63 - __builtin_clzll(bits.low);
+  return -1;
+}
+
+// A cut: key chunk bits [shift + width - 1 : shift]
+struct Cut {
+  bool found = false;
+  unsigned dimension = 0;  // 0, 1 addresses; 2, 3 ports; 4 chunk 0
+  unsigned chunk = 0;
+  unsigned shift = 0;
+  unsigned width = 0;
+  int top = -1;  // address bit, or port bit
+};
+
+class Compiler {
+ public:
+  struct Failure {
+    std::string reason;
+  };
+
+  Compiler(const RuleList &rules, const Options &options, Built &built)
+      : rules_(rules), options_(options), built_(built) {
+    next_.fill(options.arena * (kNodes / 2));
+  }
+
+  // Node for the region holding `members` (indices into the list, in order)
+  Node node(const Region &region, const std::vector<size_t> &members, unsigned level, unsigned tree) {
+    std::vector<size_t> inside;
+    for (size_t index : members) {
+      if (!overlaps(rules_[index], region)) continue;
+      inside.push_back(index);
+      if (covers(rules_[index], region)) break;
+    }
+    if (inside.size() <= options_.quota[tree]) return leaf(inside);
+    if (level + 1 > kLevels) throw Failure{"deeper than level 7"};
+
+    const Cut cut = choose(region, inside);
+    if (!cut.found) throw Failure{"rules that no cut separates"};
+    Node inner;
+    inner.leaf = false;
+    inner.chunk = uint8_t(cut.chunk);
+    inner.width = uint8_t(cut.width);
+    inner.shift = uint8_t(cut.shift);
+    inner.base = uint16_t(allocate(level + 1, 1u << cut.width));
+    for (unsigned bits = 0; bits < (1u << cut.width); ++bits) {
+      Region child = region;
+      if (cut.dimension < 2) {
+        const unsigned low = unsigned(cut.top) + 1 - cut.width;
+        Address field;
+        if (low >= 64)
+          field.high = uint64_t(bits) << (low - 64);
+        else
+          field.low = uint64_t(bits) << low;
+        const Address window = prefix_mask(128 - low) & ~prefix_mask(127 - unsigned(cut.top));
+        child.mask[cut.dimension] = child.mask[cut.dimension] | window;
+        child.value[cut.dimension] = (child.value[cut.dimension] & ~window) | field;
+      } else if (cut.dimension == 4) {
+        const uint16_t window = uint16_t(((1u << cut.width) - 1) << cut.shift);
+        child.head_mask = uint16_t(child.head_mask | window);
+        child.head_value = uint16_t((child.head_value & ~window) | bits << cut.shift);
+      } else {
+        const unsigned which = cut.dimension - 2;
+        child.port_value[which] = uint16_t(child.port_value[which] | bits << cut.shift);
+        child.port_length[which] += cut.width;
+      }
+      const Node below = node(child, inside, level + 1, tree);
+      built_.nodes.push_back({level + 1, inner.base + bits, below});
+      built_.depth = std::max(built_.depth, level + 1);
+    }
+    return inner;
+  }
+
+ private:
+  // The highest address bit on which the rules disagree, else the highest
+  // that some rules fix and others leave open, else a port range edge
+  Cut choose(const Region &given, const std::vector<size_t> &inside) const {
+    const Region region = effective(given);
+    Cut best;
+    unsigned best_rank = 0;
+    for (unsigned which = 0; which < 2; ++which) {
+      Address ones;
+      Address zeros;
+      Address all = ~Address{};
+      for (size_t index : inside) {
+        const Rule &rule = rules_[index];
+        const Address open = rule_mask(rule, which) & ~region.mask[which];
+        ones = ones | (open & rule_value(rule, which));
+        zeros = zeros | (open & ~rule_value(rule, which));
+        all = all & rule_mask(rule, which);
+      }
+      const Address disagree = ones & zeros;
+      const Address partial = (ones | zeros) & ~all & ~region.mask[which];
+      for (unsigned rank : {2u, 1u}) {
+        const int top = highest_bit(rank == 2 ? disagree : partial);
+        if (top < 0 || rank < best_rank || (rank == best_rank && best.dimension < 2)) continue;
+        const unsigned in_chunk = unsigned(top) % kChunkBits;
+        Cut cut;
+        cut.found = true;
+        cut.dimension = which;
+        cut.top = top;
+        cut.chunk = (which ? kDestinationChunk : kSourceChunk) + (127 - unsigned(top)) / kChunkBits;
+        cut.width = std::min(options_.max_width, in_chunk + 1);
+        cut.shift = in_chunk + 1 - cut.width;
+        if (rank > best_rank) {
+          best = cut;
+          best_rank = rank;
+        }
+        break;
+      }
+    }
+    if (best.found && best_rank == 2) return best;
+
+    // A field of chunk 0 that some rule fixes and the region leaves open
+    unsigned most = 0;
+    Cut head;
+    for (const HeadField &field : {kVersion, kState, kPort, kProto}) {
+      const unsigned open = ~head_bits(region.head_mask, field) & ((1u << field.width) - 1);
+      if (!open) continue;
+      unsigned count = 0;
+      for (size_t index : inside) {
+        const Rule &rule = rules_[index];
+        if (field.shift == kVersion.shift) count += rule.versions != (kVersionIpv4 | kVersionIpv6);
+        if (field.shift == kState.shift) count += (rule.l4_states & kL4Any) != kL4Any;
+        if (field.shift == kPort.shift) count += (rule.ports & kPortsAny) != kPortsAny;
+        if (field.shift == kProto.shift) count += !rule.proto_any;
+      }
+      if (count <= most) continue;
+      most = count;
+      // The highest open bits of the field
+      const unsigned top = field.shift + 31 - unsigned(__builtin_clz(open));
+      head.found = true;
+      head.dimension = 4;
+      head.chunk = 0;
+      head.width = std::min(options_.max_width, top - field.shift + 1);
+      head.shift = top + 1 - head.width;
+    }
+    if (head.found) return head;
+    if (best.found) return best;
+
+    // Port ranges with an end inside the region's interval
+    for (unsigned which = 0; which < 2; ++which) {
+      if (region.port_length[which] >= kChunkBits) continue;
+      const uint16_t low = port_low(region, which);
+      const uint16_t high = port_high(region, which);
+      bool edge = false;
+      for (size_t index : inside) {
+        const Rule &rule = rules_[index];
+        if (rule.ranges_full()) continue;
+        const uint16_t rule_low = which ? rule.dport_low : rule.sport_low;
+        const uint16_t rule_high = which ? rule.dport_high : rule.sport_high;
+        edge |= (rule_low > low && rule_low <= high) || (rule_high >= low && rule_high < high);
+      }
+      if (!edge) continue;
+      const unsigned remaining = kChunkBits - region.port_length[which];
+      Cut cut;
+      cut.found = true;
+      cut.dimension = 2 + which;
+      cut.chunk = which ? kDestinationPortChunk : kSourcePortChunk;
+      cut.width = std::min(options_.max_width, remaining);
+      cut.shift = remaining - cut.width;
+      return cut;
+    }
+    if (best.found) return best;
+
+    // Bits that every rule fixes alike, so that a covering rule can be found
+    for (unsigned which = 0; which < 2; ++which) {
+      Address fixed;
+      for (size_t index : inside) fixed = fixed | (rule_mask(rules_[index], which) & ~region.mask[which]);
+      const int top = highest_bit(fixed);
+      if (top < 0) continue;
+      const unsigned in_chunk = unsigned(top) % kChunkBits;
+      best.found = true;
+      best.dimension = which;
+      best.top = top;
+      best.chunk = (which ? kDestinationChunk : kSourceChunk) + (127 - unsigned(top)) / kChunkBits;
+      best.width = std::min(options_.max_width, in_chunk + 1);
+      best.shift = in_chunk + 1 - best.width;
+      break;
+    }
+    return best;
+  }
+
+  Node leaf(const std::vector<size_t> &inside) {
+    Node node;
+    node.leaf = true;
+    node.count = uint8_t(inside.size());
+    for (size_t i = 0; i < inside.size(); ++i) node.slots[i] = uint16_t(slot(inside[i]));
+    return node;
+  }
+
+  unsigned slot(size_t index) {
+    if (index >= kSlots / 2) throw Failure{"more rules than half the rule memory"};
+    const unsigned value = options_.arena * (kSlots / 2) + unsigned(index);
+    if (std::find(used_slots_.begin(), used_slots_.end(), index) == used_slots_.end()) {
+      used_slots_.push_back(index);
+      built_.rules.push_back({value, rules_[index]});
+    }
+    return value;
+  }
+
+  unsigned allocate(unsigned level, unsigned size) {
+    unsigned &next = next_[level];
+    next = (next + size - 1) / size * size;
+    const unsigned end = (options_.arena + 1) * (kNodes / 2);
+    if (next + size > end) throw Failure{"level " + std::to_string(level) + " full"};
+    const unsigned base = next;
+    next += size;
+    return base;
+  }
+
+  const RuleList &rules_;
+  const Options &options_;
+  Built &built_;
+  std::array<unsigned, kLevels + 1> next_{};
+  std::vector<size_t> used_slots_;
+};
+
+}  // namespace
+
+Image Built::apply(const Image &before, const Defaults &defaults) const {
+  Image image = before;
+  image.roots = {roots[0].word(), roots[1].word()};
+  image.quota = quota;
+  image.defaults = defaults;
+  for (const NodeWrite &write : nodes) image.write_node(write.level, write.index, write.node);
+  for (const RuleWrite &write : rules) image.rules[write.slot] = write.rule;
+  return image;
+}
+
+Built compile(const RuleList &rules, const Options &options) {
+  Built built;
+  built.quota = options.two_trees ? options.quota : std::array<uint8_t, 2>{3, 0};
+  std::array<std::vector<size_t>, 2> members;
+  for (size_t i = 0; i < rules.size(); ++i) {
+    const bool source_side = !options.two_trees || rules[i].src_length >= rules[i].dst_length;
+    members[source_side ? 0 : 1].push_back(i);
+  }
+  Compiler compiler(rules, options, built);
+  try {
+    for (unsigned tree = 0; tree < 2; ++tree) built.roots[tree] = compiler.node(Region{}, members[tree], 0, tree);
+    built.fits = true;
+  } catch (const Compiler::Failure &failure) {
+    built.reason = failure.reason;
+  }
+  return built;
+}
+
+Built root_leaf(const RuleList &rules, unsigned first_slot) {
+  if (rules.size() > 3) throw std::invalid_argument("a root leaf holds three rules at most");
+  Built built;
+  built.fits = true;
+  built.quota = {3, 0};
+  built.roots[0].count = uint8_t(rules.size());
+  for (size_t i = 0; i < rules.size(); ++i) {
+    built.roots[0].slots[i] = uint16_t(first_slot + i);
+    built.rules.push_back({unsigned(first_slot + i), rules[i]});
+  }
+  return built;
+}
+
+}  // namespace ka::build
