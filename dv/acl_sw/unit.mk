@@ -1,0 +1,14 @@
+# The ACL's software headers against the register map and row layouts.
+ACL_SW_DIR := $(ROOT)/dv/acl_sw
+ACL_SW_CXX ?= g++
+
+.PHONY: test-acl-headers
+UNIT_TESTS += test-acl-headers
+
+$(BUILD)/acl_sw/header_check: $(ACL_SW_DIR)/header_check.cc $(ROOT)/sw/kt_acl_regs.h \
+  $(ROOT)/sw/kt_acl_rule.h
+	mkdir -p $(BUILD)/acl_sw
+	$(ACL_SW_CXX) -O2 -std=c++17 -Wall -Wextra -Werror -I$(ROOT)/sw $< -o $@
+
+test-acl-headers: $(BUILD)/acl_sw/header_check
+	$<
