@@ -156,8 +156,8 @@ Policer and pacing engine
 
 The engine's plan was reviewed in the same way, by a reviewer who got the
 requirements, the plan and the classifier's specification. The findings are
-E1 to E9. Test names are those of ``make test-pol`` unless another target is
-given.
+E1 to E9, and E10 was added after release. Test names are those of ``make
+test-pol`` unless another target is given.
 
 .. list-table::
    :header-rows: 1
@@ -239,6 +239,23 @@ given.
      - A backward step, or a forward step above 2^29 ns in one cycle, is
        counted and starts an invalidating sweep with the inputs held.
      - ``e9_time_steps``
+   * - E10
+     - Found after release from S1 below. 16,384 flows that all hold debt at
+       once (backlogged pacers) hash into 4,096 sets of four ways, as many
+       contexts as flows. About a fifth find their set full and are
+       metered together on their class's shared pair, so their pacing and
+       policing are wrong. The table had been sized at the flow count.
+     - serious
+     - Two-choice hashing over two sub-tables of 2,048 sets of six ways
+       (24,576 contexts, 36 macros). Both candidate sets of a flow are read
+       in one slot, and a miss inserts into the set with fewer busy ways. A
+       balls-into-bins count gives no full set at 16,384 flows in debt,
+       against 19.8 % of flows before.
+     - ``pol_e10_backlog`` (16,384 backlogged paced flows behind ``kt_top``,
+       shared-pair packets under 0.1 %, every packet against the model); the
+       E1 tests; the bypass and scrub tests over both sub-tables;
+       ``make pol-targets``; ``make model`` and ``make formal`` at two
+       sub-tables
 
 A reading of the engine's specification, written from the plan, found seven
 more cases.
@@ -257,8 +274,8 @@ more cases.
        About a fifth find their set full and are metered together on their
        class's shared pair.
      - serious
-     - Not fixed. The table size is the plan's. The specification states the
-       limit, and it is a known issue.
+     - Not fixed at the time. The table size was the plan's, and the
+       specification stated the limit. Fixed later as E10.
      - ``e1_rotation_16k`` (shared-pair count against the model)
    * - S2
      - ``m_pvd`` held for 10 us. A receiver that counts the pace delay from
@@ -346,3 +363,110 @@ that failed before the fix.
      - minor
      - ``STATUS`` reads both bits straight from the pipe's registers.
      - ``spec_ready_after_sweep``, ``spec_step_timing``
+
+Prefix and range ACL
+====================
+
+The ACL's plan was reviewed in the same way, by a reviewer who had no part in
+it and got the requirements, the ACL's plan and the classifier's plan. The
+findings are A1 to A8. Test names are those of the ACL's top-level tests
+(``make test-acl``) unless another target is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A firewall set on one tree with three rules per leaf: 300 rules that
+       deny source hosts B_i/32 and 300 that permit destination S_j, TCP, port
+       P_j. Every leaf that holds (B_i, S_j:P_j) needs both rules, so each
+       blocked host must be pinned by a full 32-bit path or split into about
+       150 leaves. That takes about 17,600 node rows over levels 2 to 7, more
+       than the memories hold.
+     - serious
+     - Up to two trees compiled from one list share the level memories, each
+       level read in two phases of the slot and written in the third. A
+       committed quota q0 + q1 <= 3 splits the three rule reads of a slot.
+       Rule rows carry a 16-bit priority and the lowest matching value wins.
+       The rule memory grows to 11 macros.
+     - ``make acl-fit`` on every generated kind, this firewall set among
+       them, with node use per level; ``acl_two_trees``, ``acl_firewall``
+   * - A2
+     - List [deny tcp dport 22; permit ipv6 any]. An IPv6 TCP SYN to port 22
+       behind an 8-byte destination-options or fragment header keys as no-L4
+       with protocol 60 or 44 and is permitted. No rule can name an unknown
+       L4 header, and three VLAN tags turn an IP frame into a non-IP one.
+     - serious
+     - The ACL's parser instance walks IPv6 hop-by-hop, routing, fragment and
+       destination-options headers up to 56 bytes and keys the final next
+       header. Rules match an L4 state (present, absent, unknown), and IP
+       frames the parser cannot key take a separate UNPARSED action.
+     - ``acl_ext_headers`` (each header, chains at and past 56 bytes),
+       ``acl_fragments`` (first and non-first, both versions),
+       ``acl_vlan_tags`` (up to three tags), ``acl_l4_states``;
+       ``make acl-pcap`` (keys against tshark)
+   * - A3
+     - Two VLAN tags, 40 bytes of IPv4 options, 40 bytes of TCP options,
+       three keys queued and a forced write slot. The key leaves the parser
+       with its payload window, and the stages add up to 49 to 52 cycles
+       against the plan's 48, which had no budget.
+     - serious
+     - The target is 64 cycles from the first beat, and the specification
+       gives the budget stage by stage.
+     - ``make acl-targets`` (``acl_latency_deepest``: deepest header stacks
+       of both versions, keys queued, forced write slots)
+   * - A4
+     - Old list [deny 10/8] with MISS permit, new list [permit 10.1/16] with
+       MISS deny. Writing MISS before the commit, which can wait about 200
+       cycles on a rule row, denies old-generation packets from 192.168/16.
+       Writing it after lets new-generation packets through. The defaults
+       were plain registers.
+     - serious
+     - Both roots, the quota and the MISS, NON_IP and UNPARSED actions are
+       shadowed, committed together and taken with the generation at issue.
+     - ``acl_default_commit`` (default change committed between back-to-back
+       packets), ``acl_commit_pending_rule`` (the same while a rule row is
+       pending), each verdict against the list of its generation
+   * - A5
+     - Reset while a rule row is pending, or between the words of a row. The
+       row is lost or half reset, nothing tells software, and its next commit
+       points the tree at a stale slot or at an all-zero rule that matches
+       everything.
+     - serious
+     - STATUS.PROGRAMMED reads 0 from reset until the first commit, verdicts
+       carry an UNPROGRAMMED flag until then, the specification names the
+       reset values, and the driver writes a full program when PROGRAMMED is
+       0.
+     - ``acl_reset_mid_update`` (reset between words and with a row pending,
+       under traffic, then the driver's recovery, verdicts against the linear
+       search); ``acl_unprogrammed``
+   * - A6
+     - The address cycle held a key-store select, a 19:1 chunk multiplexer,
+       a shift, a mask and an 11-bit add after a RAM read, close to two add
+       stages at the slow corner.
+     - moderate
+     - Child blocks are aligned to their size, so the next address is the
+       base OR the chunk bits, and a misaligned base is refused.
+     - ``make synth`` (slack of ``kt_acl_top`` before any repair)
+   * - A7
+     - Path copies into contiguous blocks fragment the free half of a level,
+       so a full rebuild can find no free run of 2^w rows.
+     - moderate
+     - The driver allocates size-aligned blocks with a buddy allocator per
+       level.
+     - ``make acl-fit`` (long insert and delete sequences, then a full
+       rebuild, fit reported)
+   * - A8
+     - A path that reaches a row never written decodes fields that the write
+       checks never saw (chunk 25, width 14).
+     - moderate
+     - A node with an illegal field, or a leaf above its tree's quota, ends
+       the walk as an empty leaf, with an error flag in the verdict and a
+       counter.
+     - ``acl_illegal_nodes`` (illegal nodes and leaves over quota placed in
+       memory by backdoor)
