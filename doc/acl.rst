@@ -101,7 +101,8 @@ versions whatever the configuration of the other blocks. The only mode is
 ``s_pkt_tuser_i`` of the first beat in 4x25G mode and zero in 1x100G mode.
 
 The frame kind and the key are decided when the key is pushed, from the beats
-seen until then. Frame byte positions, VLAN tags and EtherTypes follow Headers.
+seen until then. Frame bytes travel in beats as in Receive stream, and VLAN tags and
+EtherTypes are read as in Headers.
 
 ==========  =====================================================================
 Kind        Condition
@@ -208,6 +209,9 @@ A packet of kind IP matches a rule when every one of these holds:
 * the bit of its ingress port is set in PORT_MASK;
 * the bit of its L4 state is set in L4_STATES.
 
+In 1x100G mode every packet has ingress port 0, so only rules with bit 0 of
+PORT_MASK set can match.
+
 Software writes an IPv4 prefix of length L as the address in bits 31:0 of the
 value with length 96 + L. A rule with a range whose low end is above its high
 end, or with VERSIONS, PORT_MASK or L4_STATES zero, matches nothing. A length
@@ -246,8 +250,9 @@ Bits     Field       Leaf (bit 38 set)
 =======  ==========  ==================================================================
 
 An internal node's 2^w children form a block in the next level's memory that
-starts at a multiple of 2^w, so the child address is BASE OR bits ``[SHIFT + w
-- 1 : SHIFT]`` of the selected chunk, with no adder. An internal node is legal
+starts at a multiple of 2^w. The child address is BASE OR ``(chunk >> SHIFT)
+AND (2^w - 1)``, where chunk is the 16-bit chunk CHUNK of the key, so no adder
+is needed. An internal node is legal
 when CHUNK is at most 18, w is 1 to 11, SHIFT + w is at most 16, BASE is a
 multiple of 2^w and the node is not at level 7. Because of the alignment, a
 legal block always ends inside its level. A leaf with COUNT 0 is an empty
@@ -273,11 +278,13 @@ T1 and to the lower slot position within a leaf. With no matching candidate,
 the verdict takes the program's MISS action. A slot named twice is simply
 compared twice.
 
-The hardware only guarantees this candidate rule. A verdict equals the linear
-search of the ordered list (the first rule in list order that matches, or the
-MISS action) when software compiles the list so that the two leaves reached by
-every key hold, among their candidates, every rule of the list that can be the
-first match of that key. The driver's compiler keeps that rule.
+The hardware guarantees only this choice among the candidates. A verdict
+equals the linear search of the ordered list (the first rule in list order that
+the packet matches, or the MISS action) when software compiles the list so that
+every candidate is a rule of the list with its own priority, and the candidates
+of every key include the first rule of the list that the key matches, whenever
+there is one. Priorities that increase along the list then make that rule the
+lowest matching candidate. The driver's compiler keeps this rule.
 
 ACL verdict
 -----------
@@ -338,14 +345,14 @@ Offset    Name                  Access  Reset        Description
                                                      0x080 + 4w, word 13 last
 0x100     VERDICTS              RW      0            64-bit counters, low word at the
                                                      offset, high word at offset + 4
-0x108     HITS                  RO/W    0
-0x110     MISSES                RO/W    0
-0x118     NON_IP                RO/W    0
-0x120     UNPARSED              RO/W    0
-0x128     NODE_ERRORS           RO/W    0
-0x130     IN_STALLS             RO/W    0
-0x138     FORCED_SLOTS          RO/W    0
-0x140     COMMITS               RO/W    0
+0x108     HITS                  RW      0
+0x110     MISSES                RW      0
+0x118     NON_IP                RW      0
+0x120     UNPARSED              RW      0
+0x128     NODE_ERRORS           RW      0
+0x130     IN_STALLS             RW      0
+0x138     FORCED_SLOTS          RW      0
+0x140     COMMITS               RW      0
 ========  ====================  ======  ===========  ===================================
 
 The map ends at 0x147. The version 1.2 is that of the first release that
@@ -423,9 +430,9 @@ A last word that finds its pending register full waits with ``pready_o`` low
 until the register is free, at most 3 cycles for a node row and 216 cycles for
 a rule row, and then completes as above.
 
-The program is held in shadows: ROOT0, ROOT1 (each written low word first, the
-high word checking and completing the node), QUOTA and the three default
-actions. Shadow writes never wait and change nothing that lookups use until a
+The program is held in shadows: ROOT0, ROOT1, QUOTA and the three default
+actions. A root is written low word first. The low word is staged, and the
+high word checks the node and completes the shadow. Shadow writes never wait and change nothing that lookups use until a
 commit.
 
 A write to COMMIT with bit 0 set holds ``pready_o`` low until OLD_LIVE is clear
@@ -438,7 +445,7 @@ commit is in effect even if no shadow changed. The access phase of a commit
 lasts at most 224 cycles. A write to COMMIT with bit 0 clear does nothing.
 
 A lookup takes the program and the generation at issue and reads no memory
-after its last rule read, 19 cycles after issue. Because a commit waits for
+after its last rule read, in cycle 19 after issue. Because a commit waits for
 OLD_LIVE to clear, lookups of at most two generations are ever in flight. Every
 row accepted before a commit is in memory before any lookup of the new
 generation reads.
@@ -454,8 +461,8 @@ rule, and the driver does:
 * A row that the current program does not reach but the previous one did may be
   rewritten only after the commit that retired the previous program has
   returned and a later read of STATUS has shown OLD_LIVE clear.
-* A program is committed only once every row it reaches has been written since
-  the last time PROGRAMMED read 0.
+* After a reset, which software sees as PROGRAMMED 0, a program is committed
+  only once every row it reaches has been written since that reset.
 
 Under this rule a packet's verdict is the candidate rule of its generation's
 program, and, with a compiled program, the linear search of the list committed
@@ -511,6 +518,10 @@ two commits back to back                                   the second waits unti
                                                            issued before the first commit
                                                            pass their last rule read
 staging write while a row is pending                       allowed, the pending row is kept
+refused last word with its pending register full           PSLVERR at once, no wait
+commit between a root's low and high words                 the commit takes the root shadow
+                                                           completed last, and the low word
+                                                           stays staged
 counter read and increment in the same cycle               the read returns the old count
 counter write and increment in the same cycle              the written value is kept and the
                                                            increment is lost
