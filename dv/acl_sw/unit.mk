@@ -12,3 +12,15 @@ $(BUILD)/acl_sw/header_check: $(ACL_SW_DIR)/header_check.cc $(ROOT)/sw/kt_acl_re
 
 test-acl-headers: $(BUILD)/acl_sw/header_check
 	$<
+
+# The package's types against the specification's tables
+.PHONY: test-acl-layout
+UNIT_TESTS += test-acl-layout
+
+$(BUILD)/acl_sw-vl/Vtb_acl_layout: $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_acl_pkg.sv \
+  $(ACL_SW_DIR)/tb_acl_layout.sv
+	$(VERILATOR) --binary -Wno-fatal -Wno-lint -Wno-style -j 2 $^ --top-module tb_acl_layout \
+	  -Mdir $(BUILD)/acl_sw-vl
+
+test-acl-layout: $(BUILD)/acl_sw-vl/Vtb_acl_layout
+	$<
