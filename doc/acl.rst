@@ -361,8 +361,8 @@ holds the ACL.
 =======  ================  ===============================================
 Bits     Field             STATUS
 =======  ================  ===============================================
-0        OLD_LIVE          a lookup of an earlier generation is between its
-                           issue and its last rule read
+0        OLD_LIVE          a key of an earlier generation, looked up or
+                           not, is in cycles 0 to 19 after its issue
 1        PROGRAMMED        a commit has taken effect since reset
 2        NODE_PENDING      a node row waits to be written to its memory
 3        RULE_PENDING      a rule row waits to be written to its memory
@@ -402,7 +402,8 @@ MISSES         a verdict sent of a frame of kind IP without hit
 NON_IP         a verdict sent with NON_IP set
 UNPARSED       a verdict sent with UNPARSED set
 NODE_ERRORS    a verdict sent with the error flag set
-IN_STALLS      a cycle with ``s_pkt_tvalid_i`` high and ``s_pkt_tready_o`` low
+IN_STALLS      a cycle with ``s_pkt_tvalid_i`` high and ``s_pkt_tready_o`` low,
+               once the internal reset is released
 FORCED_SLOTS   an issue slot left empty for a waiting rule row
 COMMITS        a commit taking effect
 =============  ==================================================================
@@ -562,6 +563,11 @@ comes at most once in 64 slots, so capacity is at least 157.5 million keys per
 second against the 148.8 Mpps of 64-byte frames at 100 Gb/s. Such traffic is
 never stalled at the input, whatever the rule set and the rate of row writes
 and commits. Keys of kind NON_IP and UNPARSED take a slot like any other.
+
+The memories hold 2,048 nodes in each of levels 1 to 7 and 2,048 rule slots.
+The driver compiles a list within half of each memory, so that a full rebuild
+fits beside the live program, and reports a list that does not fit (by depth,
+by the nodes of a level or by rule slots) without changing the live program.
 
 With ``m_avd`` and ``m_pkt`` ready, every verdict leaves at most 64 cycles
 after its frame's first beat is accepted, for any header stack the parser
