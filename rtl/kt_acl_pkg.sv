@@ -180,6 +180,21 @@ package kt_acl_pkg;
   } ka_avd_t;
 
   // ---------------------------------------------------------------------------
+  // COUNTER EVENTS
+  // ---------------------------------------------------------------------------
+  // One bit per event, each high for one cycle per event
+  typedef struct packed {
+    logic verdict;      // a verdict sent on m_avd
+    logic hit;
+    logic miss;         // kind IP without hit
+    logic non_ip;
+    logic unparsed;
+    logic node_error;
+    logic forced_slot;  // an issue slot left empty for a rule row
+    logic commit;       // a commit taking effect
+  } ka_evt_t;
+
+  // ---------------------------------------------------------------------------
   // REGISTER OFFSETS
   // ---------------------------------------------------------------------------
   localparam int unsigned KA_APB_ADDR_W = 12;

@@ -183,6 +183,37 @@ package kt_pkg;
   } kt_meta_t;
 
   // ---------------------------------------------------------------------------
+  // FULL KEY (parser instance of the ACL)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    KT_L4_PRESENT = 2'd0,
+    KT_L4_ABSENT  = 2'd1,
+    KT_L4_UNKNOWN = 2'd2
+  } kt_l4_state_e;
+
+  typedef enum logic [1:0] {
+    KT_FRAME_IP       = 2'd0,  // keyed, looked up
+    KT_FRAME_NON_IP   = 2'd1,
+    KT_FRAME_UNPARSED = 2'd2
+  } kt_frame_kind_e;
+
+  localparam int unsigned KT_CHUNK_W = 16;
+  localparam int unsigned KT_CHUNKS = 19;
+
+  // Full key, 304 bits; chunk c sits at bits [KT_CHUNK_W*(KT_CHUNKS-1-c) +: KT_CHUNK_W], chunk 0 on top
+  typedef struct packed {
+    logic [2:0]   reserved;  // zero
+    kt_l4_state_e l4_state;
+    logic         ipv6;      // 1 IPv6, 0 IPv4
+    logic [1:0]   port;      // ingress port from TUSER
+    logic [7:0]   proto;     // IPv4 protocol, or IPv6 final next header
+    logic [15:0]  sport;     // zero unless l4_state is present
+    logic [15:0]  dport;
+    logic [127:0] saddr;     // IPv4 address in the low 32 bits, zeros above
+    logic [127:0] daddr;
+  } kt_full_key_t;
+
+  // ---------------------------------------------------------------------------
   // FLOW STATE
   // ---------------------------------------------------------------------------
   typedef struct packed {
