@@ -19,6 +19,7 @@ UNIT_TESTS += test-acl-layout
 
 $(BUILD)/acl_sw-vl/Vtb_acl_layout: $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_acl_pkg.sv \
   $(ACL_SW_DIR)/tb_acl_layout.sv
+	mkdir -p $(BUILD)/acl_sw-vl
 	$(VERILATOR) --binary -Wno-fatal -Wno-lint -Wno-style -j 2 $^ --top-module tb_acl_layout \
 	  -Mdir $(BUILD)/acl_sw-vl
 
