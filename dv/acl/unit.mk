@@ -4,7 +4,7 @@ ACL_DIR := $(ROOT)/dv/acl
 ACL_BUILD := $(BUILD)/acl
 KA_MODEL_SOURCES = $(addprefix $(ROOT)/dv/model/,ka_key.cc ka_model.cc ka_rows.cc ka_rulegen.cc ka_frames.cc ka_build.cc)
 KA_MODEL_HEADERS = $(wildcard $(ROOT)/dv/model/ka_*.h)
-KA_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(ROOT)/dv/model
+KA_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(ROOT)/dv/model -I$(ROOT)/sw
 
 .PHONY: test-ka-model
 UNIT_TESTS += test-ka-model

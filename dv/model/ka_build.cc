@@ -48,15 +48,15 @@ unsigned allowed(const Region &region, const HeadField &field, unsigned values) 
 
 bool proto_overlaps(const Rule &rule, const Region &region) {
   const unsigned mask = head_bits(region.head_mask, kProto);
-  return rule.proto_any || (rule.proto & mask) == (head_bits(region.head_value, kProto) & mask);
+  return rule.any_protocol || (rule.protocol & mask) == (head_bits(region.head_value, kProto) & mask);
 }
 
 Address rule_mask(const Rule &rule, unsigned which) {
-  return prefix_mask(std::min(128u, unsigned(which ? rule.dst_length : rule.src_length)));
+  return prefix_mask(std::min(128u, unsigned(which ? rule.destination_length : rule.source_length)));
 }
 
 Address rule_value(const Rule &rule, unsigned which) {
-  return (which ? rule.dst : rule.src) & rule_mask(rule, which);
+  return (which ? rule.destination : rule.source) & rule_mask(rule, which);
 }
 
 uint16_t port_low(const Region &region, unsigned which) { return region.port_value[which]; }
@@ -81,15 +81,15 @@ Region effective(const Region &region) {
 
 bool overlaps(const Rule &rule, const Region &given) {
   const Region region = effective(given);
-  if (!(rule.versions & allowed(region, kVersion, 2)) || !(rule.ports & allowed(region, kPort, 4)) ||
+  if (!(rule.versions & allowed(region, kVersion, 2)) || !(rule.port_mask & allowed(region, kPort, 4)) ||
       !(rule.l4_states & allowed(region, kState, 3)) || !proto_overlaps(rule, region))
     return false;
   for (unsigned which = 0; which < 2; ++which) {
     const Address both = rule_mask(rule, which) & region.mask[which];
     if ((rule_value(rule, which) & both) != (region.value[which] & both)) return false;
-    const uint16_t low = which ? rule.dport_low : rule.sport_low;
-    const uint16_t high = which ? rule.dport_high : rule.sport_high;
-    if (!rule.ranges_full() && (high < port_low(region, which) || low > port_high(region, which))) return false;
+    const uint16_t low = which ? rule.destination_port_low : rule.source_port_low;
+    const uint16_t high = which ? rule.destination_port_high : rule.source_port_high;
+    if (!ranges_full(rule) && (high < port_low(region, which) || low > port_high(region, which))) return false;
   }
   return true;
 }
@@ -104,10 +104,10 @@ bool covers(const Rule &rule, const Region &given) {
   const unsigned versions = allowed(region, kVersion, 2);
   const unsigned ports = allowed(region, kPort, 4);
   const unsigned states = allowed(region, kState, 3);
-  const bool proto = rule.proto_any || (head_bits(region.head_mask, kProto) == 0xFF &&
-                                        head_bits(region.head_value, kProto) == rule.proto);
-  return (rule.versions & versions) == versions && (rule.ports & ports) == ports &&
-         (rule.l4_states & states) == states && proto && rule.ranges_full();
+  const bool proto = rule.any_protocol || (head_bits(region.head_mask, kProto) == 0xFF &&
+                                        head_bits(region.head_value, kProto) == rule.protocol);
+  return (rule.versions & versions) == versions && (rule.port_mask & ports) == ports &&
+         (rule.l4_states & states) == states && proto && ranges_full(rule);
 }
 
 int highest_bit(const Address &bits) {
@@ -235,8 +235,8 @@ class Compiler {
         const Rule &rule = rules_[index];
         if (field.shift == kVersion.shift) count += rule.versions != (kVersionIpv4 | kVersionIpv6);
         if (field.shift == kState.shift) count += (rule.l4_states & kL4Any) != kL4Any;
-        if (field.shift == kPort.shift) count += (rule.ports & kPortsAny) != kPortsAny;
-        if (field.shift == kProto.shift) count += !rule.proto_any;
+        if (field.shift == kPort.shift) count += (rule.port_mask & kPortsAny) != kPortsAny;
+        if (field.shift == kProto.shift) count += !rule.any_protocol;
       }
       if (count <= most) continue;
       most = count;
@@ -259,9 +259,9 @@ class Compiler {
       bool edge = false;
       for (size_t index : inside) {
         const Rule &rule = rules_[index];
-        if (rule.ranges_full()) continue;
-        const uint16_t rule_low = which ? rule.dport_low : rule.sport_low;
-        const uint16_t rule_high = which ? rule.dport_high : rule.sport_high;
+        if (ranges_full(rule)) continue;
+        const uint16_t rule_low = which ? rule.destination_port_low : rule.source_port_low;
+        const uint16_t rule_high = which ? rule.destination_port_high : rule.source_port_high;
         edge |= (rule_low > low && rule_low <= high) || (rule_high >= low && rule_high < high);
       }
       if (!edge) continue;
@@ -346,7 +346,7 @@ Built compile(const RuleList &rules, const Options &options) {
   built.quota = options.two_trees ? options.quota : std::array<uint8_t, 2>{3, 0};
   std::array<std::vector<size_t>, 2> members;
   for (size_t i = 0; i < rules.size(); ++i) {
-    const bool source_side = !options.two_trees || rules[i].src_length >= rules[i].dst_length;
+    const bool source_side = !options.two_trees || rules[i].source_length >= rules[i].destination_length;
     members[source_side ? 0 : 1].push_back(i);
   }
   Compiler compiler(rules, options, built);

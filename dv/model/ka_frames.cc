@@ -230,21 +230,21 @@ Key key_inside(const Rule &rule, Rng &rng) {
   Key key;
   key.kind = FrameKind::ip;
   key.port = uint8_t(draw(rng, 0, 3));
-  for (unsigned tries = 0; tries < 8 && !((rule.ports >> key.port) & 1); ++tries) key.port = uint8_t(draw(rng, 0, 3));
+  for (unsigned tries = 0; tries < 8 && !((rule.port_mask >> key.port) & 1); ++tries) key.port = uint8_t(draw(rng, 0, 3));
   const bool v4_only = rule.versions == kVersionIpv4;
   const bool v6_only = rule.versions == kVersionIpv6;
-  key.saddr = random_inside(rule.src, rule.src_length, rng);
-  key.daddr = random_inside(rule.dst, rule.dst_length, rng);
-  if (!v6_only && rule.src_length >= kIpv4Offset && rule.dst_length >= kIpv4Offset && (v4_only || chance(rng, 0.5))) {
+  key.saddr = random_inside(rule.source, rule.source_length, rng);
+  key.daddr = random_inside(rule.destination, rule.destination_length, rng);
+  if (!v6_only && rule.source_length >= kIpv4Offset && rule.destination_length >= kIpv4Offset && (v4_only || chance(rng, 0.5))) {
     key.saddr.high = 0;
     key.saddr.low &= 0xFFFFFFFFull;
     key.daddr.high = 0;
     key.daddr.low &= 0xFFFFFFFFull;
-    key.saddr = (rule.src & prefix_mask(rule.src_length)) | (key.saddr & ~prefix_mask(rule.src_length));
-    key.daddr = (rule.dst & prefix_mask(rule.dst_length)) | (key.daddr & ~prefix_mask(rule.dst_length));
+    key.saddr = (rule.source & prefix_mask(rule.source_length)) | (key.saddr & ~prefix_mask(rule.source_length));
+    key.daddr = (rule.destination & prefix_mask(rule.destination_length)) | (key.daddr & ~prefix_mask(rule.destination_length));
   }
   key.ipv6 = !(fits_ipv4(key.saddr) && fits_ipv4(key.daddr)) || v6_only || (!v4_only && chance(rng, 0.3));
-  key.proto = rule.proto_any ? (chance(rng, 0.5) ? 6 : 17) : rule.proto;
+  key.proto = rule.any_protocol ? (chance(rng, 0.5) ? 6 : 17) : rule.protocol;
   // A proto that the walk takes as an extension header cannot be final
   if (key.ipv6 && (key.proto == 0 || key.proto == 43 || key.proto == 44 || key.proto == 60)) key.l4 = L4State::unknown;
   else if (key.proto == 6 || key.proto == 17) key.l4 = L4State::present;
@@ -255,8 +255,8 @@ Key key_inside(const Rule &rule, Rng &rng) {
       if ((rule.l4_states >> state) & 1) key.l4 = L4State(state);
   }
   if (key.l4 == L4State::present) {
-    key.sport = random_in(rule.sport_low, std::max(rule.sport_low, rule.sport_high), rng);
-    key.dport = random_in(rule.dport_low, std::max(rule.dport_low, rule.dport_high), rng);
+    key.sport = random_in(rule.source_port_low, std::max(rule.source_port_low, rule.source_port_high), rng);
+    key.dport = random_in(rule.destination_port_low, std::max(rule.destination_port_low, rule.destination_port_high), rng);
   }
   return key;
 }
@@ -287,8 +287,8 @@ std::vector<Key> edge_keys(const RuleList &rules, Rng &rng, size_t limit) {
 
     // Prefix edges of both addresses
     for (int which = 0; which < 2; ++which) {
-      const Address &value = which ? rule.dst : rule.src;
-      const unsigned length = which ? rule.dst_length : rule.src_length;
+      const Address &value = which ? rule.destination : rule.source;
+      const unsigned length = which ? rule.destination_length : rule.source_length;
       const Address first = value & prefix_mask(length);
       const Address last = prefix_last(value, length);
       for (const Address &address : {first, first.minus(1), last, last.plus(1)}) {
@@ -299,10 +299,10 @@ std::vector<Key> edge_keys(const RuleList &rules, Rng &rng, size_t limit) {
     }
 
     // Range ends
-    if (!rule.ranges_full()) {
+    if (!ranges_full(rule)) {
       for (int which = 0; which < 2; ++which) {
-        const uint16_t low = which ? rule.dport_low : rule.sport_low;
-        const uint16_t high = which ? rule.dport_high : rule.sport_high;
+        const uint16_t low = which ? rule.destination_port_low : rule.source_port_low;
+        const uint16_t high = which ? rule.destination_port_high : rule.source_port_high;
         for (int value : {int(low) - 1, int(low), int(high), int(high) + 1}) {
           if (value < 0 || value > 0xFFFF) continue;
           Key key = inside;
@@ -329,9 +329,9 @@ std::vector<Key> edge_keys(const RuleList &rules, Rng &rng, size_t limit) {
     Key moved = inside;
     moved.port = uint8_t((moved.port + 1) & 3);
     add(moved);
-    if (!rule.proto_any) {
+    if (!rule.any_protocol) {
       Key protocol = inside;
-      protocol.proto = uint8_t(rule.proto ^ 1);
+      protocol.proto = uint8_t(rule.protocol ^ 1);
       if (protocol.proto != 6 && protocol.proto != 17) protocol.l4 = L4State::absent;
       add(protocol);
     }

@@ -22,14 +22,14 @@ bool prefix_match(const Address &value, unsigned length, const Address &address)
 bool rule_matches(const Rule &rule, const Key &key) {
   if (key.kind != FrameKind::ip) return false;
   if (!(rule.versions & (key.ipv6 ? kVersionIpv6 : kVersionIpv4))) return false;
-  if (!((rule.ports >> (key.port & 3)) & 1)) return false;
+  if (!((rule.port_mask >> (key.port & 3)) & 1)) return false;
   if (!((rule.l4_states >> unsigned(key.l4)) & 1)) return false;
-  if (!rule.proto_any && rule.proto != key.proto) return false;
-  if (!prefix_match(rule.src, rule.src_length, key.saddr)) return false;
-  if (!prefix_match(rule.dst, rule.dst_length, key.daddr)) return false;
-  if (rule.ranges_full()) return true;
-  return key.l4 == L4State::present && in_range(key.sport, rule.sport_low, rule.sport_high) &&
-         in_range(key.dport, rule.dport_low, rule.dport_high);
+  if (!rule.any_protocol && rule.protocol != key.proto) return false;
+  if (!prefix_match(rule.source, rule.source_length, key.saddr)) return false;
+  if (!prefix_match(rule.destination, rule.destination_length, key.daddr)) return false;
+  if (ranges_full(rule)) return true;
+  return key.l4 == L4State::present && in_range(key.sport, rule.source_port_low, rule.source_port_high) &&
+         in_range(key.dport, rule.destination_port_low, rule.destination_port_high);
 }
 
 int first_match(const RuleList &rules, const Key &key) {
@@ -51,20 +51,22 @@ void number_rules(RuleList &rules, uint16_t gap, uint16_t first_id) {
     throw std::invalid_argument("rule priorities do not fit 16 bits with this gap");
   for (size_t i = 0; i < rules.size(); ++i) {
     rules[i].priority = uint16_t((i + 1) * gap);
-    rules[i].id = uint16_t(first_id + i);
+    rules[i].rule_id = uint16_t(first_id + i);
   }
 }
 
-std::string Rule::text() const {
+bool ranges_full(const Rule &rule) { return !rule.has_port_range(); }
+
+std::string rule_text(const Rule &rule) {
   char buffer[256];
-  const char *versions_text = versions == (kVersionIpv4 | kVersionIpv6) ? "any" : versions == kVersionIpv4 ? "v4"
-                              : versions == kVersionIpv6                ? "v6"
-                                                                        : "none";
+  const unsigned versions = rule.versions & 3;
+  const char *versions_text = versions == 3 ? "any" : versions == kVersionIpv4 ? "v4" : versions ? "v6" : "none";
   std::snprintf(buffer, sizeof buffer,
-                "id %u prio %u %s %s/%u > %s/%u proto %s%u sport %u-%u dport %u-%u ports %x l4 %x action %u", id,
-                priority, versions_text, src.text().c_str(), src_length, dst.text().c_str(), dst_length,
-                proto_any ? "any/" : "", proto, sport_low, sport_high, dport_low, dport_high, ports, l4_states,
-                action);
+                "id %u prio %u %s %s/%u > %s/%u proto %s%u sport %u-%u dport %u-%u ports %x l4 %x action %u",
+                rule.rule_id, rule.priority, versions_text, Address(rule.source).text().c_str(), rule.source_length,
+                Address(rule.destination).text().c_str(), rule.destination_length, rule.any_protocol ? "any/" : "",
+                rule.protocol, rule.source_port_low, rule.source_port_high, rule.destination_port_low,
+                rule.destination_port_high, rule.port_mask, rule.l4_states, rule.action);
   return buffer;
 }
 
@@ -149,7 +151,7 @@ Verdict lookup(const Program &program, const Key &key) {
   const Rule &rule = program.rules[size_t(index)];
   verdict.outcome = Outcome::hit;
   verdict.action = rule.action;
-  verdict.rule_id = rule.id;
+  verdict.rule_id = rule.rule_id;
   return verdict;
 }
 

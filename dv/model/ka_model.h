@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "kt_acl_rule.h"
+
 namespace ka {
 
 // KEY
@@ -20,6 +22,11 @@ enum class FrameKind : uint8_t { ip = 0, non_ip = 1, unparsed = 2 };
 struct Address {
   uint64_t high = 0;
   uint64_t low = 0;
+
+  Address() = default;
+  Address(uint64_t high_bits, uint64_t low_bits) : high(high_bits), low(low_bits) {}
+  Address(const KtAclAddr &address) : high(address.high), low(address.low) {}  // NOLINT: implicit on purpose
+  operator KtAclAddr() const { return KtAclAddr{high, low}; }
 
   static Address ipv4(uint32_t value) { return {0, value}; }
   static Address from_bytes(const uint8_t *bytes);  // 16 bytes, network order
@@ -72,29 +79,11 @@ constexpr unsigned kL4Unknown = 1u << 2;
 constexpr unsigned kL4Any = kL4Present | kL4Absent | kL4Unknown;
 constexpr unsigned kPortsAny = 0xF;
 
-struct Rule {
-  uint8_t versions = kVersionIpv4 | kVersionIpv6;
-  Address src;
-  uint8_t src_length = 0;  // 0 to 128, IPv4 /L as 96 + L
-  Address dst;
-  uint8_t dst_length = 0;
-  bool proto_any = true;
-  uint8_t proto = 0;
-  uint16_t sport_low = 0;
-  uint16_t sport_high = 0xFFFF;
-  uint16_t dport_low = 0;
-  uint16_t dport_high = 0xFFFF;
-  uint8_t ports = kPortsAny;  // ingress-port mask
-  uint8_t l4_states = kL4Any;
-  uint16_t priority = 0;
-  uint16_t id = 0;
-  uint8_t action = 0;
+// Rules are the driver's own type, so that generated lists feed both
+using Rule = KtAclRule;
 
-  bool ranges_full() const {
-    return sport_low == 0 && sport_high == 0xFFFF && dport_low == 0 && dport_high == 0xFFFF;
-  }
-  std::string text() const;
-};
+bool ranges_full(const Rule &rule);
+std::string rule_text(const Rule &rule);
 
 bool prefix_match(const Address &value, unsigned length, const Address &address);
 bool rule_matches(const Rule &rule, const Key &key);

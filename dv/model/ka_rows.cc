@@ -50,42 +50,42 @@ uint64_t field(uint64_t word, unsigned low, unsigned width) { return (word >> lo
 // RULE ROW
 std::array<uint32_t, kRuleWords> rule_words(const Rule &rule) {
   std::array<uint32_t, kRuleWords> words{};
-  put_address(words, 0, rule.src);
-  put_address(words, 128, rule.dst);
-  put(words, 256, 8, rule.src_length);
-  put(words, 264, 8, rule.dst_length);
-  put(words, 272, 16, rule.sport_low);
-  put(words, 288, 16, rule.sport_high);
-  put(words, 304, 16, rule.dport_low);
-  put(words, 320, 16, rule.dport_high);
-  put(words, 336, 8, rule.proto);
-  put(words, 344, 1, rule.proto_any);
-  put(words, 345, 4, rule.ports);
+  put_address(words, 0, rule.source);
+  put_address(words, 128, rule.destination);
+  put(words, 256, 8, rule.source_length);
+  put(words, 264, 8, rule.destination_length);
+  put(words, 272, 16, rule.source_port_low);
+  put(words, 288, 16, rule.source_port_high);
+  put(words, 304, 16, rule.destination_port_low);
+  put(words, 320, 16, rule.destination_port_high);
+  put(words, 336, 8, rule.protocol);
+  put(words, 344, 1, rule.any_protocol);
+  put(words, 345, 4, rule.port_mask);
   put(words, 349, 3, rule.l4_states);
   put(words, 352, 2, rule.versions);
   put(words, 354, 16, rule.priority);
-  put(words, 370, 16, rule.id);
+  put(words, 370, 16, rule.rule_id);
   put(words, 386, 8, rule.action);
   return words;
 }
 
 Rule rule_from_words(const std::array<uint32_t, kRuleWords> &words) {
   Rule rule;
-  rule.src = get_address(words, 0);
-  rule.dst = get_address(words, 128);
-  rule.src_length = uint8_t(get(words, 256, 8));
-  rule.dst_length = uint8_t(get(words, 264, 8));
-  rule.sport_low = uint16_t(get(words, 272, 16));
-  rule.sport_high = uint16_t(get(words, 288, 16));
-  rule.dport_low = uint16_t(get(words, 304, 16));
-  rule.dport_high = uint16_t(get(words, 320, 16));
-  rule.proto = uint8_t(get(words, 336, 8));
-  rule.proto_any = get(words, 344, 1);
-  rule.ports = uint8_t(get(words, 345, 4));
+  rule.source = get_address(words, 0);
+  rule.destination = get_address(words, 128);
+  rule.source_length = uint8_t(get(words, 256, 8));
+  rule.destination_length = uint8_t(get(words, 264, 8));
+  rule.source_port_low = uint16_t(get(words, 272, 16));
+  rule.source_port_high = uint16_t(get(words, 288, 16));
+  rule.destination_port_low = uint16_t(get(words, 304, 16));
+  rule.destination_port_high = uint16_t(get(words, 320, 16));
+  rule.protocol = uint8_t(get(words, 336, 8));
+  rule.any_protocol = get(words, 344, 1);
+  rule.port_mask = uint8_t(get(words, 345, 4));
   rule.l4_states = uint8_t(get(words, 349, 3));
   rule.versions = uint8_t(get(words, 352, 2));
   rule.priority = uint16_t(get(words, 354, 16));
-  rule.id = uint16_t(get(words, 370, 16));
+  rule.rule_id = uint16_t(get(words, 370, 16));
   rule.action = uint8_t(get(words, 386, 8));
   return rule;
 }

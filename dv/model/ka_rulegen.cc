@@ -42,13 +42,13 @@ uint8_t action(Rng &rng) { return chance(rng, 0.5) ? kPermit : kDeny; }
 Address trimmed(const Address &value, unsigned length) { return value & prefix_mask(length); }
 
 void set_src4(Rule &rule, uint32_t address, unsigned length) {
-  rule.src = trimmed(Address::ipv4(address), kIpv4Offset + length);
-  rule.src_length = uint8_t(kIpv4Offset + length);
+  rule.source = trimmed(Address::ipv4(address), kIpv4Offset + length);
+  rule.source_length = uint8_t(kIpv4Offset + length);
 }
 
 void set_dst4(Rule &rule, uint32_t address, unsigned length) {
-  rule.dst = trimmed(Address::ipv4(address), kIpv4Offset + length);
-  rule.dst_length = uint8_t(kIpv4Offset + length);
+  rule.destination = trimmed(Address::ipv4(address), kIpv4Offset + length);
+  rule.destination_length = uint8_t(kIpv4Offset + length);
 }
 
 Address random_ipv6(Rng &rng) {
@@ -110,12 +110,12 @@ RuleList acl_like(unsigned count, Rng &rng) {
     set_src4(rule, sites.near4(rng), chance(rng, 0.3) ? 0 : draw(rng, 8, 32));
     set_dst4(rule, sites.near4(rng), draw(rng, 8, 32));
     if (chance(rng, 0.8)) {
-      rule.proto_any = false;
-      rule.proto = chance(rng, 0.6) ? 6 : chance(rng, 0.8) ? 17 : 1;
+      rule.any_protocol = false;
+      rule.protocol = chance(rng, 0.6) ? 6 : chance(rng, 0.8) ? 17 : 1;
     }
-    if (!rule.proto_any && (rule.proto == 6 || rule.proto == 17)) {
-      if (chance(rng, 0.2)) set_range(rng, rule.sport_low, rule.sport_high);
-      if (chance(rng, 0.8)) set_range(rng, rule.dport_low, rule.dport_high);
+    if (!rule.any_protocol && (rule.protocol == 6 || rule.protocol == 17)) {
+      if (chance(rng, 0.2)) set_range(rng, rule.source_port_low, rule.source_port_high);
+      if (chance(rng, 0.8)) set_range(rng, rule.destination_port_low, rule.destination_port_high);
     }
     rule.action = action(rng);
     rules.push_back(rule);
@@ -138,9 +138,9 @@ RuleList firewall_like(unsigned count, Rng &rng) {
       case 1:  // service on a server
         rule.versions = kVersionIpv4;
         set_dst4(rule, sites.near4(rng), 32);
-        rule.proto_any = false;
-        rule.proto = chance(rng, 0.7) ? 6 : 17;
-        set_range(rng, rule.dport_low, rule.dport_high);
+        rule.any_protocol = false;
+        rule.protocol = chance(rng, 0.7) ? 6 : 17;
+        set_range(rng, rule.destination_port_low, rule.destination_port_high);
         rule.action = kPermit;
         break;
       case 2:  // source network
@@ -149,13 +149,13 @@ RuleList firewall_like(unsigned count, Rng &rng) {
         rule.action = action(rng);
         break;
       case 3:  // port anywhere
-        rule.proto_any = false;
-        rule.proto = chance(rng, 0.5) ? 6 : 17;
-        set_range(rng, rule.dport_low, rule.dport_high);
+        rule.any_protocol = false;
+        rule.protocol = chance(rng, 0.5) ? 6 : 17;
+        set_range(rng, rule.destination_port_low, rule.destination_port_high);
         rule.action = action(rng);
         break;
       default:  // ingress port or L4 state alone
-        rule.ports = uint8_t(draw(rng, 1, 14));
+        rule.port_mask = uint8_t(draw(rng, 1, 14));
         rule.l4_states = uint8_t(draw(rng, 1, 6));
         rule.action = action(rng);
         break;
@@ -173,21 +173,21 @@ RuleList ipv6_heavy(unsigned count, Rng &rng) {
     Rule rule;
     if (chance(rng, 0.85)) {
       rule.versions = kVersionIpv6;
-      const unsigned src_length = chance(rng, 0.2) ? 0 : draw(rng, 16, 128);
-      const unsigned dst_length = draw(rng, 16, 128);
-      rule.src = trimmed(sites.near6(rng), src_length);
-      rule.src_length = uint8_t(src_length);
-      rule.dst = trimmed(sites.near6(rng), dst_length);
-      rule.dst_length = uint8_t(dst_length);
+      const unsigned source_length = chance(rng, 0.2) ? 0 : draw(rng, 16, 128);
+      const unsigned destination_length = draw(rng, 16, 128);
+      rule.source = trimmed(sites.near6(rng), source_length);
+      rule.source_length = uint8_t(source_length);
+      rule.destination = trimmed(sites.near6(rng), destination_length);
+      rule.destination_length = uint8_t(destination_length);
     } else {
       rule.versions = kVersionIpv4;
       set_src4(rule, sites.near4(rng), draw(rng, 0, 32));
       set_dst4(rule, sites.near4(rng), draw(rng, 0, 32));
     }
     if (chance(rng, 0.7)) {
-      rule.proto_any = false;
-      rule.proto = chance(rng, 0.5) ? 6 : chance(rng, 0.7) ? 17 : 58;
-      if (rule.proto != 58 && chance(rng, 0.6)) set_range(rng, rule.dport_low, rule.dport_high);
+      rule.any_protocol = false;
+      rule.protocol = chance(rng, 0.5) ? 6 : chance(rng, 0.7) ? 17 : 58;
+      if (rule.protocol != 58 && chance(rng, 0.6)) set_range(rng, rule.destination_port_low, rule.destination_port_high);
     }
     if (chance(rng, 0.15)) rule.l4_states = uint8_t(draw(rng, 1, 7));
     rule.action = action(rng);
@@ -225,8 +225,8 @@ RuleList nested_prefixes(unsigned count, Rng &rng) {
       for (unsigned length = draw(rng, 0, 16); length <= 128 && rules.size() < count; length += draw(rng, 1, 24)) {
         Rule rule;
         rule.versions = kVersionIpv6;
-        rule.src = trimmed(host6, length);
-        rule.src_length = uint8_t(length);
+        rule.source = trimmed(host6, length);
+        rule.source_length = uint8_t(length);
         rule.action = action(rng);
         rules.push_back(rule);
       }
@@ -243,8 +243,8 @@ RuleList overlapping_ranges(unsigned count, Rng &rng) {
   RuleList rules;
   for (unsigned i = 0; i < count; ++i) {
     Rule rule;
-    rule.proto_any = chance(rng, 0.3);
-    rule.proto = chance(rng, 0.5) ? 6 : 17;
+    rule.any_protocol = chance(rng, 0.3);
+    rule.protocol = chance(rng, 0.5) ? 6 : 17;
     auto range = [&](uint16_t &low, uint16_t &high) {
       unsigned a = pick(rng, edges);
       unsigned b = chance(rng, 0.3) ? a : pick(rng, edges);
@@ -252,8 +252,8 @@ RuleList overlapping_ranges(unsigned count, Rng &rng) {
       low = uint16_t(a);
       high = uint16_t(b);
     };
-    if (chance(rng, 0.8)) range(rule.dport_low, rule.dport_high);
-    if (chance(rng, 0.5)) range(rule.sport_low, rule.sport_high);
+    if (chance(rng, 0.8)) range(rule.destination_port_low, rule.destination_port_high);
+    if (chance(rng, 0.5)) range(rule.source_port_low, rule.source_port_high);
     if (chance(rng, 0.3)) {
       rule.versions = kVersionIpv4;
       set_dst4(rule, 0x0A000000u | (uint32_t(rng()) & 0xFFFF), draw(rng, 8, 32));
@@ -272,17 +272,17 @@ RuleList random_fields(unsigned count, Rng &rng) {
     Rule rule;
     rule.versions = uint8_t(draw(rng, 1, 3));
     const bool v4 = rule.versions == kVersionIpv4;
-    const unsigned src_length = v4 ? kIpv4Offset + draw(rng, 0, 32) : draw(rng, 0, 128);
-    const unsigned dst_length = v4 ? kIpv4Offset + draw(rng, 0, 32) : draw(rng, 0, 128);
-    rule.src = trimmed(v4 ? Address::ipv4(sites.near4(rng)) : sites.near6(rng), src_length);
-    rule.src_length = uint8_t(src_length);
-    rule.dst = trimmed(v4 ? Address::ipv4(sites.near4(rng)) : sites.near6(rng), dst_length);
-    rule.dst_length = uint8_t(dst_length);
-    rule.proto_any = chance(rng, 0.4);
-    rule.proto = uint8_t(chance(rng, 0.6) ? (chance(rng, 0.5) ? 6 : 17) : draw(rng, 0, 255));
-    if (chance(rng, 0.5)) set_range(rng, rule.sport_low, rule.sport_high);
-    if (chance(rng, 0.5)) set_range(rng, rule.dport_low, rule.dport_high);
-    rule.ports = uint8_t(chance(rng, 0.7) ? kPortsAny : draw(rng, 0, 15));
+    const unsigned source_length = v4 ? kIpv4Offset + draw(rng, 0, 32) : draw(rng, 0, 128);
+    const unsigned destination_length = v4 ? kIpv4Offset + draw(rng, 0, 32) : draw(rng, 0, 128);
+    rule.source = trimmed(v4 ? Address::ipv4(sites.near4(rng)) : sites.near6(rng), source_length);
+    rule.source_length = uint8_t(source_length);
+    rule.destination = trimmed(v4 ? Address::ipv4(sites.near4(rng)) : sites.near6(rng), destination_length);
+    rule.destination_length = uint8_t(destination_length);
+    rule.any_protocol = chance(rng, 0.4);
+    rule.protocol = uint8_t(chance(rng, 0.6) ? (chance(rng, 0.5) ? 6 : 17) : draw(rng, 0, 255));
+    if (chance(rng, 0.5)) set_range(rng, rule.source_port_low, rule.source_port_high);
+    if (chance(rng, 0.5)) set_range(rng, rule.destination_port_low, rule.destination_port_high);
+    rule.port_mask = uint8_t(chance(rng, 0.7) ? kPortsAny : draw(rng, 0, 15));
     rule.l4_states = uint8_t(chance(rng, 0.7) ? kL4Any : draw(rng, 0, 7));
     rule.action = uint8_t(rng());
     rules.push_back(rule);
@@ -335,11 +335,11 @@ RuleList firewall_hosts_services(unsigned hosts, unsigned services, uint64_t see
     Rule rule;
     rule.versions = kVersionIpv4;
     set_dst4(rule, 0x0A140000u + uint32_t(draw(rng, 1, 0xFFFE)), 32);  // 10.20.0.0/16
-    rule.proto_any = false;
-    rule.proto = 6;
+    rule.any_protocol = false;
+    rule.protocol = 6;
     const uint16_t port = uint16_t(draw(rng, 1, 0xFFFF));
-    rule.dport_low = port;
-    rule.dport_high = port;
+    rule.destination_port_low = port;
+    rule.destination_port_high = port;
     rule.action = kPermit;
     rules.push_back(rule);
   }

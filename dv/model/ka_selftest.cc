@@ -153,8 +153,8 @@ Key tcp4(Address src, Address dst, uint16_t sport, uint16_t dport, uint8_t port 
 void test_ranges() {
   section("port range ends");
   Rule rule;
-  rule.sport_low = 1000;
-  rule.sport_high = 2000;
+  rule.source_port_low = 1000;
+  rule.source_port_high = 2000;
   const Address a = v4(10, 0, 0, 1);
   const Address b = v4(10, 0, 0, 2);
   expect_true(!rule_matches(rule, tcp4(a, b, 999, 80)), "sport 1000-2000: 999");
@@ -163,20 +163,20 @@ void test_ranges() {
   expect_true(!rule_matches(rule, tcp4(a, b, 2001, 80)), "sport 1000-2000: 2001");
 
   rule = Rule{};
-  rule.dport_low = 0;
-  rule.dport_high = 0;
+  rule.destination_port_low = 0;
+  rule.destination_port_high = 0;
   expect_true(rule_matches(rule, tcp4(a, b, 5, 0)), "dport 0-0: 0");
   expect_true(!rule_matches(rule, tcp4(a, b, 5, 1)), "dport 0-0: 1");
-  rule.dport_low = 65535;
-  rule.dport_high = 65535;
+  rule.destination_port_low = 65535;
+  rule.destination_port_high = 65535;
   expect_true(!rule_matches(rule, tcp4(a, b, 5, 65534)), "dport 65535-65535: 65534");
   expect_true(rule_matches(rule, tcp4(a, b, 5, 65535)), "dport 65535-65535: 65535");
-  rule.dport_low = 1;
-  rule.dport_high = 65535;
+  rule.destination_port_low = 1;
+  rule.destination_port_high = 65535;
   expect_true(!rule_matches(rule, tcp4(a, b, 5, 0)), "dport 1-65535: 0");
   expect_true(rule_matches(rule, tcp4(a, b, 5, 1)), "dport 1-65535: 1");
-  rule.dport_low = 0;
-  rule.dport_high = 65534;
+  rule.destination_port_low = 0;
+  rule.destination_port_high = 65534;
   expect_true(rule_matches(rule, tcp4(a, b, 5, 65534)), "dport 0-65534: 65534");
   expect_true(!rule_matches(rule, tcp4(a, b, 5, 65535)), "dport 0-65534: 65535");
 
@@ -188,12 +188,12 @@ void test_ranges() {
   rule = Rule{};
   expect_true(rule_matches(rule, absent), "full ranges take an absent L4");
   expect_true(rule_matches(rule, unknown), "full ranges take an unknown L4");
-  rule.dport_low = 0;
-  rule.dport_high = 65534;
+  rule.destination_port_low = 0;
+  rule.destination_port_high = 65534;
   expect_true(!rule_matches(rule, absent), "a range that takes port 0 still needs L4 present (absent)");
   expect_true(!rule_matches(rule, unknown), "a range that takes port 0 still needs L4 present (unknown)");
   rule = Rule{};
-  rule.sport_high = 65534;
+  rule.source_port_high = 65534;
   expect_true(!rule_matches(rule, absent), "a partial source range alone needs L4 present");
   rule = Rule{};
   rule.l4_states = kL4Absent;
@@ -224,23 +224,23 @@ void test_fields() {
   expect_true(!rule_matches(rule, key4), "no version matches nothing");
 
   rule = Rule{};
-  rule.proto_any = false;
-  rule.proto = 17;
+  rule.any_protocol = false;
+  rule.protocol = 17;
   expect_true(!rule_matches(rule, key4), "proto 17 against TCP");
-  rule.proto = 6;
+  rule.protocol = 6;
   expect_true(rule_matches(rule, key4), "proto 6 against TCP");
-  rule.proto_any = true;
-  rule.proto = 17;
+  rule.any_protocol = true;
+  rule.protocol = 17;
   expect_true(rule_matches(rule, key4), "proto any ignores its value");
 
   rule = Rule{};
-  rule.ports = 0x8;
+  rule.port_mask = 0x8;
   expect_true(rule_matches(rule, key4), "port mask 1000 takes port 3");
   key4.port = 2;
   expect_true(!rule_matches(rule, key4), "port mask 1000 refuses port 2");
-  rule.ports = 0x4;
+  rule.port_mask = 0x4;
   expect_true(rule_matches(rule, key4), "port mask 0100 takes port 2");
-  rule.ports = 0;
+  rule.port_mask = 0;
   expect_true(!rule_matches(rule, key4), "empty port mask matches nothing");
 
   Key non_ip;
@@ -257,12 +257,12 @@ void test_search() {
   program.defaults = {0x11, 0x22, 0x33};
   Rule specific;
   specific.versions = kVersionIpv4;
-  specific.src = v4(10, 1, 0, 0);
-  specific.src_length = 96 + 16;
+  specific.source = v4(10, 1, 0, 0);
+  specific.source_length = 96 + 16;
   specific.action = 7;
   Rule general = specific;
-  general.src = v4(10, 0, 0, 0);
-  general.src_length = 96 + 8;
+  general.source = v4(10, 0, 0, 0);
+  general.source_length = 96 + 8;
   general.action = 9;
   program.rules = {specific, general};
   number_rules(program.rules, 10);
@@ -488,10 +488,10 @@ void test_generators() {
       for (size_t i = 0; i < rules.size(); ++i) {
         const Rule &rule = rules[i];
         rising &= i == 0 || rule.priority > rules[i - 1].priority;
-        legal &= rule.src_length <= 128 && rule.dst_length <= 128;
-        legal &= (rule.src & ~prefix_mask(rule.src_length)) == Address{};
-        legal &= (rule.dst & ~prefix_mask(rule.dst_length)) == Address{};
-        legal &= rule.sport_low <= rule.sport_high && rule.dport_low <= rule.dport_high;
+        legal &= rule.source_length <= 128 && rule.destination_length <= 128;
+        legal &= (rule.source & ~prefix_mask(rule.source_length)) == Address{};
+        legal &= (rule.destination & ~prefix_mask(rule.destination_length)) == Address{};
+        legal &= rule.source_port_low <= rule.source_port_high && rule.destination_port_low <= rule.destination_port_high;
       }
       expect_true(rising, name + " priorities rise along the list");
       expect_true(legal, name + " fields in range");
@@ -500,8 +500,8 @@ void test_generators() {
   }
   const RuleList firewall = gen::firewall_hosts_services(300, 300, 3);
   expect_equal(firewall.size(), 600, "firewall case: 600 rules");
-  expect_equal(firewall[0].src_length, 128, "firewall case: hosts are /32");
-  expect_equal(firewall[300].dport_low, firewall[300].dport_high, "firewall case: one port per service");
+  expect_equal(firewall[0].source_length, 128, "firewall case: hosts are /32");
+  expect_equal(firewall[300].destination_port_low, firewall[300].destination_port_high, "firewall case: one port per service");
 
   section("edge keys, frames built from them, and the linear search");
   std::mt19937_64 rng(11);
@@ -566,20 +566,20 @@ void test_rows() {
   expect_equal(Verdict::unpack(0x3ull << 32).pack(), 1ull << 32, "two outcome bits do not unpack to themselves");
 
   Rule rule;
-  rule.src = Address{0x0123456789ABCDEFull, 0xFEDCBA9876543210ull};
-  rule.src_length = 0x80;
-  rule.dst_length = 0x60;
-  rule.sport_low = 0x1111;
-  rule.sport_high = 0x2222;
-  rule.dport_low = 0x3333;
-  rule.dport_high = 0x4444;
-  rule.proto = 0x55;
-  rule.proto_any = true;
-  rule.ports = 0x9;
+  rule.source = Address{0x0123456789ABCDEFull, 0xFEDCBA9876543210ull};
+  rule.source_length = 0x80;
+  rule.destination_length = 0x60;
+  rule.source_port_low = 0x1111;
+  rule.source_port_high = 0x2222;
+  rule.destination_port_low = 0x3333;
+  rule.destination_port_high = 0x4444;
+  rule.protocol = 0x55;
+  rule.any_protocol = true;
+  rule.port_mask = 0x9;
   rule.l4_states = 0x5;
   rule.versions = 0x3;
   rule.priority = 0xABCD;
-  rule.id = 0xBEEF;
+  rule.rule_id = 0xBEEF;
   rule.action = 0x77;
   const auto words = rule_words(rule);
   expect_equal(words[0], 0x76543210, "word 0 is SADDR bits 31:0");
@@ -593,7 +593,7 @@ void test_rows() {
   expect_equal(words[12], 0xBEEFu >> 14 | 0x77u << 2, "word 12");
   expect_equal(words[13], 0, "word 13 reserved bits");
   const Rule back = rule_from_words(words);
-  expect_true(back.text() == rule.text() && back.src == rule.src, "rule words unpack");
+  expect_true(rule_text(back) == rule_text(rule) && back.source == rule.source, "rule words unpack");
 
   Node leaf;
   leaf.count = 3;
@@ -643,14 +643,14 @@ void test_walk() {
   image.roots[0] = root.word();
   for (unsigned i = 0; i < 16; ++i) image.write_node(1, 16 + i, Node{});
   Rule ten;
-  ten.src = v4(10, 0, 0, 0);
-  ten.src_length = 104;
+  ten.source = v4(10, 0, 0, 0);
+  ten.source_length = 104;
   ten.priority = 5;
-  ten.id = 1;
+  ten.rule_id = 1;
   ten.action = 0xA;
   Rule any;
   any.priority = 9;
-  any.id = 2;
+  any.rule_id = 2;
   any.action = 0xB;
   image.rules[100] = ten;
   image.rules[101] = any;
