@@ -39,3 +39,46 @@ acl-pcaps: $(ACL_PCAPS)/.done
 
 acl-pcap: $(ACL_BUILD)/ka_keys $(ACL_PCAPS)/.done
 	$(ACL_PYTHON) $(ACL_CASES)/check_acl_tshark.py --keys $(ACL_BUILD)/ka_keys --pcap-dir $(ACL_PCAPS)
+
+# HARNESS: kt_acl_top alone, driven and checked from C++. It joins UNIT_TESTS
+# once it builds and passes against the RTL.
+ACL_F := $(ROOT)/rtl/kt_acl_top.f
+ACL_RTL = $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(ACL_F)
+ACL_SOURCES = $(wildcard $(ACL_DIR)/tests_*.cc) $(addprefix $(ACL_DIR)/,ka_env.cc ka_util.cc ka_main.cc) \
+  $(ROOT)/dv/top/tb_pcap.cc $(ROOT)/dv/common/harness.cc $(KA_MODEL_SOURCES)
+ACL_HEADERS = $(wildcard $(ACL_DIR)/*.h) $(KA_MODEL_HEADERS) $(ROOT)/dv/top/tb_pcap.h $(ROOT)/dv/common/harness.h \
+  $(ROOT)/sw/kt_acl_regs.h $(ROOT)/sw/kt_acl_rule.h
+ACL_JOBS ?= 2
+ACL_TESTS ?= all
+
+# Assertions on, random initial state, fixed seeds from the harness
+ACL_VERILATE_FLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
+  --top-module kt_acl_top $(VLT_WAIVERS) -f $(ACL_F) -o tb_acl \
+  -CFLAGS "-O2 -std=c++17 -I$(ACL_DIR) -I$(ROOT)/dv/model -I$(ROOT)/dv/top -I$(ROOT)/sw" $(ACL_SOURCES)
+
+ACL_SIM_BIN := $(ACL_BUILD)/sim/tb_acl
+ACL_VL_BIN := $(ACL_BUILD)/vl/tb_acl
+ACL_RUN_FLAGS = --seed $(SEED) --jobs $(ACL_JOBS) --pcap-dir $(ACL_PCAPS)
+
+.PHONY: test-acl test-acl-vl acl-targets
+
+$(ACL_SIM_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(ACL_VERILATE_FLAGS) -Mdir $(@D)
+
+$(ACL_VL_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk
+	mkdir -p $(@D)
+	$(VERILATOR) $(ACL_VERILATE_FLAGS) -Mdir $(@D)
+
+test-acl: $(ACL_SIM_BIN) $(ACL_PCAPS)/.done
+	mkdir -p $(ACL_BUILD)/run-sim
+	$(ACL_SIM_BIN) $(ACL_RUN_FLAGS) --out-dir $(ACL_BUILD)/run-sim $(ACL_TESTS)
+
+test-acl-vl: $(ACL_VL_BIN) $(ACL_PCAPS)/.done
+	mkdir -p $(ACL_BUILD)/run-vl
+	$(ACL_VL_BIN) $(ACL_RUN_FLAGS) --out-dir $(ACL_BUILD)/run-vl $(ACL_TESTS)
+
+# Line rate, latency and forced write slots
+acl-targets: $(ACL_SIM_BIN) $(ACL_PCAPS)/.done
+	mkdir -p $(ACL_BUILD)/run-targets
+	$(ACL_SIM_BIN) $(ACL_RUN_FLAGS) --out-dir $(ACL_BUILD)/run-targets --figures targets

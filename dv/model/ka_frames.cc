@@ -79,12 +79,14 @@ std::vector<uint8_t> build(const Spec &spec) {
     put16(l4, spec.sport);
     put16(l4, spec.dport);
     if (spec.proto == 6) {
+      const unsigned options = std::min(40u, spec.tcp_options / 4 * 4);
       for (unsigned i = 0; i < 8; ++i) l4.push_back(uint8_t(i));
-      l4.push_back(0x50);
+      l4.push_back(uint8_t((5 + options / 4) << 4));
       l4.push_back(0x18);
       put16(l4, 0x2000);
       put16(l4, 0);
       put16(l4, 0);
+      l4.insert(l4.end(), options, 1);
     } else {
       put16(l4, uint16_t(8 + spec.payload));
       put16(l4, 0);

@@ -32,7 +32,8 @@ struct Spec {
   uint16_t fragment_offset = 0;  // IPv4, in 8-byte units
   bool more_fragments = false;
   std::vector<Extension> extensions;
-  unsigned payload = 16;  // bytes after the L4 header
+  unsigned tcp_options = 0;  // bytes of NOP options, a multiple of 4 up to 40
+  unsigned payload = 16;     // bytes after the L4 header
   size_t cut = 0;         // frame cut to this many bytes when not 0
   uint8_t port = 0;       // TUSER
   std::string label;

@@ -166,21 +166,30 @@ void Generations::reset(const Defaults &reset_defaults) {
   history_.push_back(entry);
 }
 
-uint8_t Generations::commit(const Program &program) {
+uint8_t Generations::commit(const Program &program, const std::optional<Image> &image) {
   ++commits_;
   current_ = uint8_t(current_ + 1);
   programmed_ = true;
-  history_.push_back({commits_, current_, true, program});
+  history_.push_back({commits_, current_, true, program, image});
   if (history_.size() > kHistory) history_.pop_front();
   return current_;
 }
 
-std::optional<Verdict> Generations::expect(const Key &key, uint8_t generation, uint64_t earliest) const {
+std::optional<Verdict> Generations::expect(const Key &key, uint8_t generation, uint64_t earliest,
+                                           uint64_t *serial) const {
   for (const Entry &entry : history_) {
     if (entry.serial < earliest || entry.generation != generation) continue;
-    Verdict verdict = lookup(entry.program, key);
+    Verdict verdict;
+    if (entry.image) {
+      const std::optional<Verdict> walked = walk_lookup(*entry.image, key);
+      if (!walked) return std::nullopt;
+      verdict = *walked;
+    } else {
+      verdict = lookup(entry.program, key);
+    }
     verdict.generation = entry.generation;
     verdict.unprogrammed = !entry.programmed;
+    if (serial) *serial = entry.serial;
     return verdict;
   }
   return std::nullopt;

@@ -186,8 +186,9 @@ class Generations {
   explicit Generations(const Defaults &reset_defaults = {}) { reset(reset_defaults); }
 
   void reset(const Defaults &reset_defaults);
-  // Returns the new generation
-  uint8_t commit(const Program &program);
+  // Returns the new generation. With an image, verdicts of the generation
+  // are those of the candidate walk, else those of the linear search.
+  uint8_t commit(const Program &program, const std::optional<Image> &image = std::nullopt);
   uint8_t current() const { return current_; }
   bool programmed() const { return programmed_; }
   uint64_t commits() const { return commits_; }
@@ -196,8 +197,10 @@ class Generations {
 
   // Expected verdict of a key looked up under generation `generation`, which
   // must be one of the programs committed from serial `earliest` to the
-  // current one. Returns nothing if it is not.
-  std::optional<Verdict> expect(const Key &key, uint8_t generation, uint64_t earliest) const;
+  // current one. Returns nothing if it is not, or if the walk of its image
+  // reaches a row that was never written.
+  std::optional<Verdict> expect(const Key &key, uint8_t generation, uint64_t earliest,
+                                uint64_t *serial = nullptr) const;
 
   // Program of a serial number, for tests that look at the list
   const Program &program(uint64_t serial) const;
@@ -208,6 +211,7 @@ class Generations {
     uint8_t generation = 0;
     bool programmed = false;
     Program program;
+    std::optional<Image> image;
   };
   std::deque<Entry> history_;
   uint8_t current_ = 0;
