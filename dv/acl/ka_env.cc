@@ -190,6 +190,7 @@ void Env::release_reset() {
   port_mode_pending_ = false;
   last_generation_ = -1;
   counts_ = {};
+  rule_rows_ = 0;
   // Rows written before the reset may or may not be in memory, and a pending
   // one may be lost, so the image keeps none of them
   for (auto &level : image_.nodes) std::fill(level.begin(), level.end(), -1);
@@ -336,7 +337,9 @@ void Env::check_counters() {
   for (unsigned i = 0; i < KA_COUNTERS; ++i) {
     const uint64_t value = read_counter(i);
     if (i == KA_CNT_FORCED_SLOTS) {
-      note("FORCED_SLOTS %llu", (unsigned long long)value);
+      // One forced slot at most for each rule row that waited
+      expect(value <= rule_rows_, "FORCED_SLOTS %llu above the %llu rule rows written", (unsigned long long)value,
+             (unsigned long long)rule_rows_);
       continue;
     }
     expect(value == want[i], "%s %llu, harness %llu", names[i], (unsigned long long)value,
@@ -361,7 +364,9 @@ void Env::drive() {
   dut.m_pkt_tready_i = pkt_ready_;
   dut.m_avd_tready_i = avd_ready_;
 
-  valid_ = rst_n_ && source_.offer(cycle_, rng_, beat_);
+  // The source waits for the internal reset's release, so that IN_STALLS
+  // counts only cycles that the harness counts too
+  valid_ = rst_n_ && cycle_ > release_cycle_ + kResetRelease && source_.offer(cycle_, rng_, beat_);
   for (unsigned w = 0; w < 8; ++w) dut.s_pkt_tdata_i[w] = valid_ ? beat_.data[w] : uint32_t(rng_());
   dut.s_pkt_tkeep_i = valid_ ? beat_.keep : uint32_t(rng_());
   dut.s_pkt_tuser_i = valid_ ? beat_.user : uint8_t(rng_() & 3);
@@ -426,6 +431,7 @@ bool Env::apb_sample() {
   }
   if (op.addr == KA_REG_NODE_HI || op.addr == KA_REG_RULE_WORD(KA_RULE_WORDS - 1))
     figures_.last_word_wait_max = std::max(figures_.last_word_wait_max, wait);
+  rule_rows_ += op.addr == KA_REG_RULE_WORD(KA_RULE_WORDS - 1);
   if (op.addr == KA_REG_CTRL) port_mode_ = op.data & KA_CTRL_PORT_MODE_MASK;
   return true;
 }

@@ -223,6 +223,7 @@ class Env : public harness::Log {
   uint64_t verdicts_seen_ = 0;
   std::vector<ka::Verdict> verdict_log_;
   std::array<uint64_t, 9> counts_{};  // counter events seen at the ports
+  uint64_t rule_rows_ = 0;            // rule rows accepted since reset
 
   // sinks
   Ready ready_pkt_;

@@ -2,7 +2,9 @@
 
 ACL_DIR := $(ROOT)/dv/acl
 ACL_BUILD := $(BUILD)/acl
-KA_MODEL_SOURCES = $(addprefix $(ROOT)/dv/model/,ka_key.cc ka_model.cc ka_rows.cc ka_rulegen.cc ka_frames.cc ka_build.cc)
+# The rule-set generators alone, for any tool that needs generated lists
+KA_GEN_SOURCES = $(addprefix $(ROOT)/dv/model/,ka_key.cc ka_model.cc ka_rows.cc ka_rulegen.cc)
+KA_MODEL_SOURCES = $(KA_GEN_SOURCES) $(addprefix $(ROOT)/dv/model/,ka_frames.cc ka_build.cc)
 KA_MODEL_HEADERS = $(wildcard $(ROOT)/dv/model/ka_*.h)
 KA_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(ROOT)/dv/model -I$(ROOT)/sw
 

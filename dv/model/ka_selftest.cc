@@ -8,6 +8,7 @@
 #include "ka_frames.h"
 #include "ka_model.h"
 #include "ka_rulegen.h"
+#include "kt_acl_regs.h"
 
 using namespace ka;
 
@@ -546,6 +547,22 @@ void test_generators() {
 
 
 // ROWS AND VERDICT WORDS
+uint64_t leaf_word_check() {
+  Node leaf;
+  leaf.count = 3;
+  leaf.slots = {1, 2, 2047};
+  return leaf.word();
+}
+
+uint64_t inner_word_check() {
+  Node inner;
+  inner.leaf = false;
+  inner.chunk = 18;
+  inner.shift = 5;
+  inner.width = 11;
+  return inner.word();
+}
+
 void test_rows() {
   section("verdict, rule and node words");
   Verdict verdict;
@@ -592,6 +609,33 @@ void test_rows() {
   expect_equal(words[11], 0x3u | 0xABCDu << 2 | (0xBEEFu & 0x3FFF) << 18, "word 11");
   expect_equal(words[12], 0xBEEFu >> 14 | 0x77u << 2, "word 12");
   expect_equal(words[13], 0, "word 13 reserved bits");
+  // The register header's field positions give the same words
+  uint32_t packed[KA_RULE_WORDS] = {};
+  for (unsigned w = 0; w < 4; ++w) {
+    ka_row_put(packed, KA_RULE_SADDR_LSB + 32 * w, 32, uint32_t(w < 2 ? rule.source.low >> (32 * w) : rule.source.high >> (32 * (w - 2))));
+    ka_row_put(packed, KA_RULE_DADDR_LSB + 32 * w, 32, 0);
+  }
+  ka_row_put(packed, KA_RULE_SLEN_LSB, 8, rule.source_length);
+  ka_row_put(packed, KA_RULE_DLEN_LSB, 8, rule.destination_length);
+  ka_row_put(packed, KA_RULE_SPORT_LO_LSB, 16, rule.source_port_low);
+  ka_row_put(packed, KA_RULE_SPORT_HI_LSB, 16, rule.source_port_high);
+  ka_row_put(packed, KA_RULE_DPORT_LO_LSB, 16, rule.destination_port_low);
+  ka_row_put(packed, KA_RULE_DPORT_HI_LSB, 16, rule.destination_port_high);
+  ka_row_put(packed, KA_RULE_PROTO_LSB, 8, rule.protocol);
+  ka_row_put(packed, KA_RULE_PROTO_ANY_LSB, 1, rule.any_protocol);
+  ka_row_put(packed, KA_RULE_PORT_MASK_LSB, 4, rule.port_mask);
+  ka_row_put(packed, KA_RULE_L4_STATES_LSB, 3, rule.l4_states);
+  ka_row_put(packed, KA_RULE_VERSIONS_LSB, 2, rule.versions);
+  ka_row_put(packed, KA_RULE_PRIORITY_LSB, 16, rule.priority);
+  ka_row_put(packed, KA_RULE_RULE_ID_LSB, 16, rule.rule_id);
+  ka_row_put(packed, KA_RULE_ACTION_LSB, 8, rule.action);
+  bool same = true;
+  for (unsigned w = 0; w < KA_RULE_WORDS; ++w) same &= packed[w] == words[w];
+  expect_true(same, "rule words agree with the register header's field positions");
+  expect_equal(Node{}.word(), ka_node_leaf(0, 0, 0, 0), "empty leaf agrees with the register header");
+  expect_equal(leaf_word_check(), ka_node_leaf(3, 1, 2, 2047), "leaf agrees with the register header");
+  expect_equal(inner_word_check(), ka_node_inner(18, 5, 11, 0), "internal node agrees with the register header");
+
   const Rule back = rule_from_words(words);
   expect_true(rule_text(back) == rule_text(rule) && back.source == rule.source, "rule words unpack");
 
