@@ -304,7 +304,7 @@ void Env::load(const ka::build::Built &built, const ka::Program &program) {
   write_root(1, built.roots[1]);
   write_quota(built.quota[0], built.quota[1]);
   write_defaults(program.defaults);
-  commit(program);
+  commit(program, image_);
 }
 
 void Env::wait_old_retired() {
@@ -464,6 +464,17 @@ void Env::check_verdict(uint64_t word) {
       error("packet %llu (%s): verdict %s (0x%016llx), model %s (0x%016llx)", (unsigned long long)want.index,
             want.key.text().c_str(), seen.text().c_str(), (unsigned long long)word, model->text().c_str(),
             (unsigned long long)model->pack());
+    // A harness-built tree is checked against its list as well, so that a
+    // fault of the builder shows apart from one of the design
+    if (generations_.walks(serial) && !generations_.program(serial).rules.empty()) {
+      ka::Verdict linear = ka::lookup(generations_.program(serial), want.key);
+      linear.generation = model->generation;
+      linear.unprogrammed = model->unprogrammed;
+      linear.node_error = model->node_error;
+      if (linear != *model && !model->node_error)
+        error("stimulus: packet %llu (%s): the tree gives %s, its list %s", (unsigned long long)want.index,
+              want.key.text().c_str(), model->text().c_str(), linear.text().c_str());
+    }
     if (last_generation_ >= 0 && serial < uint64_t(last_generation_))
       error("packet %llu: generation of serial %llu after one of serial %d", (unsigned long long)want.index,
             (unsigned long long)serial, last_generation_);

@@ -145,7 +145,8 @@ class Env : public harness::Log {
   void commit(const ka::Program &program, const std::optional<ka::Image> &image = std::nullopt);
   // COMMIT posted; the reference takes effect when its access phase ends
   unsigned post_commit(const ka::Program &program, const std::optional<ka::Image> &image = std::nullopt);
-  // Rows, shadows and COMMIT of a built program, with its image tracked
+  // Rows, shadows and COMMIT of a built program. Its verdicts are those of
+  // the walk of the rows written, and the walk is checked against the list.
   void load(const ka::build::Built &built, const ka::Program &program);
   const ka::Image &image() const { return image_; }
   uint64_t commits() const { return generations_.commits(); }

@@ -201,4 +201,10 @@ const Program &Generations::program(uint64_t serial) const {
   throw std::out_of_range("program no longer kept");
 }
 
+bool Generations::walks(uint64_t serial) const {
+  for (const Entry &entry : history_)
+    if (entry.serial == serial) return entry.image.has_value();
+  return false;
+}
+
 }  // namespace ka

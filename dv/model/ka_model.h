@@ -204,6 +204,8 @@ class Generations {
 
   // Program of a serial number, for tests that look at the list
   const Program &program(uint64_t serial) const;
+  // Whether that program's verdicts come from the walk of an image
+  bool walks(uint64_t serial) const;
 
  private:
   struct Entry {
