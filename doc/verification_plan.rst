@@ -752,6 +752,138 @@ runs.
      - 618 of 618 (100 %)
      - 263 of 263 (100 %)
 
+Prefix and range ACL
+====================
+
+The ACL (``kt_acl_top``) is checked against a reference written from its
+specification without the RTL or the driver's compiler
+(``dv/model/ka_*``). The model keys each frame from its bytes and keep
+values, searches the ordered rule list for the first match, applies the
+defaults, and keeps the programs of recent generations, so that each verdict
+is compared with the program of the generation it carries. That generation
+must lie between the commits that returned before the frame's first beat and
+those that returned before its verdict, and generations never go back along
+the verdict order. The model also walks a tree image node by node for the
+tests that program trees of their own.
+
+Model self-test and keys
+------------------------
+
+``make test-ka-model`` (in ``make test``) checks the model on hand-worked
+cases:
+
+* both ends of prefixes of length 0, 1, 8, 31, 32, 63, 64, 65, 96, 127 and
+  128 in the 128-bit space, and one address outside each end;
+* both ends of port ranges and one port outside each, ranges 0 to 0 and
+  65535 to 65535, and ranges that name port 0 against absent and unknown L4
+  states;
+* versions, protocol, ingress-port mask, L4-state mask, list order against
+  lowest priority, the three defaults and the generation wrap;
+* keys of frames written out byte by byte: tags, fragments of both versions,
+  extension chains of exactly 56 and of 64 bytes, a header across byte 56,
+  cuts inside addresses, headers and ports, and keep faults;
+* the verdict word, rule and node rows against the register header;
+* frames built from the generated keys of every rule-set kind, which must
+  key back to the same key.
+
+``make acl-pcap`` writes the ACL's traces with scapy
+(``dv/tests/cases/gen_acl_pcaps.py``) and the model's own frame cases, then
+works each frame's key out of tshark's decode (``check_acl_tshark.py``) and
+compares it with the model's key. A frame whose IPv4 header is cut inside its
+options gets no addresses from tshark and is listed as not compared.
+
+Rule sets
+---------
+
+``dv/model/ka_rulegen.h`` generates ordered lists of the driver's rule type
+for each kind of the plan: ACL-like prefixes and ranges, firewall-like rules
+with many wildcards, the review's firewall set of 300 blocked hosts and 300
+services, IPv6-heavy lists, nested prefixes in both orders, overlapping port
+ranges and lists with every field random. ``dv/model/ka_frames.h`` aims keys
+at the first and last address of every prefix and one outside each end, at
+lo - 1, lo, hi and hi + 1 of every range, and at every L4 state, version and
+ingress port.
+
+The harness builds its own tree programs (``dv/model/ka_build.h``) so that it
+does not depend on the driver. Its trees cut address bits, port bits and the
+fields of chunk 0. A built program is walked against its list for every frame
+before it is sent, and every verdict of such a program is checked against the
+walk of the rows written and the walk against the list, each with its own
+message.
+
+ACL harness
+-----------
+
+The C++ harness (``dv/acl``) drives ``kt_acl_top`` alone. It sends frames
+with random valid gaps, holds ``m_pkt`` and ``m_avd`` at random, and on every
+cycle checks ``m_pkt`` beat by beat, every verdict in order against the model,
+the hold rules of both outputs and that ``s_pkt_tready_o`` does not follow its
+valid. A verdict that leaves before its frame's last beat is checked against
+the key of the bytes seen, which must equal the key of the whole frame. At
+the end of a test the nine counters are read and compared with the events
+seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
+``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Verilator,
+``ACL_TESTS`` selects tests, and the ``targets`` group runs only from
+``make acl-targets``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``acl_reset_values``, ``acl_apb_errors``
+     - Reset values and read-back of every register, and each PSLVERR case
+       of the specification with the register left unchanged.
+   * - ``acl_apb_after_reset``
+     - An access whose setup phase is the first cycle after reset, held
+       until the internal reset is released and then served.
+   * - ``acl_counters``
+     - Counts against the verdicts seen, counter writes and the latched
+       high word.
+   * - ``acl_unprogrammed``
+     - The UNPROGRAMMED flag and STATUS before the first commit, with
+       shadows written, and again after a reset.
+   * - ``acl_root_leaf``, ``acl_random``, ``acl_adversarial``
+     - Random lists of every kind at the prefix edges and range ends, port
+       modes and backpressure.
+   * - ``acl_two_trees``, ``acl_firewall``
+     - Two-tree programs of every kind, and the review's firewall set.
+   * - ``acl_ext_headers``, ``acl_fragments``, ``acl_vlan_tags``,
+       ``acl_l4_states``
+     - Each extension header, chains at and past 56 bytes, a TCP SYN to
+       port 22 behind up to eight headers, fragments of both versions, zero
+       to three tags, non-IP and unparsed frames, and rules on each L4 state.
+   * - ``acl_illegal_nodes``
+     - Leaves above their tree's quota, and internal nodes with illegal
+       fields placed in a level memory past the write checks.
+   * - ``acl_default_commit``, ``acl_commit_pending_rule``
+     - The review's list change with its defaults, committed between
+       back-to-back packets and behind a pending rule row.
+   * - ``acl_commit_back_to_back``, ``acl_update_storm``
+     - Commits between back-to-back packets, and rows and commits as fast as
+       APB allows under line-rate traffic with no input stall.
+   * - ``acl_reset_mid_update``, ``acl_reset_traffic``
+     - Reset between the words of a row, with a row pending and in
+       mid-frame, then a full program written again.
+   * - ``acl_backpressure``
+     - Long ``m_avd`` stalls stop the input only between frames.
+   * - ``acl_line_rate``, ``acl_latency_deepest``
+     - 148.8 Mpps of 64-byte frames with no input stall and every verdict
+       within 64 cycles, on two trees of depth 8 whose leaves fill the quota,
+       on the firewall set, and during row writes and commits. The deepest
+       header stacks of both versions back to back, with forced write slots.
+
+Status
+------
+
+The model self-test and ``make acl-pcap`` run. The harness has not yet been
+built, because ``kt_acl_top`` has no RTL yet, so none of the tests above has
+run and ``make test-acl`` is not part of ``make test``. The internal nodes of
+``acl_illegal_nodes`` need a backdoor into the level memories, which is bound
+once the RTL is in. The 1,024-rule compiled set of the targets needs the
+driver's compiler and is not yet part of ``acl_line_rate``.
+
 Not yet covered
 ===============
 
