@@ -854,6 +854,9 @@ seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
      - Each extension header, chains at and past 56 bytes, a TCP SYN to
        port 22 behind up to eight headers, fragments of both versions, zero
        to three tags, non-IP and unparsed frames, and rules on each L4 state.
+   * - ``acl_keep_faults``
+     - Keep faults on the first six beats of frames of both versions, taken
+       as the end of the frame when they come at or before the key.
    * - ``acl_illegal_nodes``
      - Leaves above their tree's quota, and internal nodes with illegal
        fields placed in a level memory past the write checks.

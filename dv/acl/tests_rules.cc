@@ -337,3 +337,42 @@ KA_TEST(rules, acl_illegal_nodes) {
 }
 
 }  // namespace ka_tb
+
+namespace ka_tb {
+
+// KEEP FAULTS: a fault at or before the key push ends the frame at its beat
+KA_TEST(rules, acl_keep_faults) {
+  std::mt19937_64 &rng = env.rng();
+  std::vector<Frame> frames;
+  static const uint32_t faults[] = {0x0000FFFFu, 0x00FF00FFu, 0xFFFFFFFEu, 0x7FFFFFFFu, 0x0u, 0x80000000u};
+  for (unsigned i = 0; i < 400; ++i) {
+    ka::frames::Spec spec;
+    spec.ipv6 = i % 2;
+    spec.saddr = spec.ipv6 ? ka::Address{0x20010DB800000000ull, rng()} : ka::Address::ipv4(uint32_t(rng()));
+    spec.daddr = spec.ipv6 ? ka::Address{0x20010DB800000000ull, rng()} : ka::Address::ipv4(uint32_t(rng()));
+    spec.sport = uint16_t(rng());
+    spec.dport = uint16_t(rng() % 64);
+    spec.vlans.assign(rng() % 3, 0x8100);
+    if (spec.ipv6 && rng() % 2) spec.extensions = {{60, 8 * unsigned(1 + rng() % 6), 0}};
+    spec.payload = unsigned(rng() % 300);
+    Frame frame = frame_of(spec);
+    frame.keep_beat = int(rng() % std::min<unsigned>(frame.beats(), 6));
+    frame.keep_value = faults[rng() % 6];
+    frames.push_back(frame);
+  }
+  ka::Rule low_ports;
+  low_ports.destination_port_low = 0;
+  low_ports.destination_port_high = 31;
+  low_ports.action = 0x31;
+  low_ports.rule_id = 1;
+  ka::Rule unknown;
+  unknown.l4_states = 1u << KA_L4_UNKNOWN;
+  unknown.action = 0x32;
+  unknown.rule_id = 2;
+  random_flow_control(env);
+  root_leaf_run(env, {low_ports, unknown}, {0x40, 0x41, 0x42}, frames);
+  full_flow(env);
+  env.check_counters();
+}
+
+}  // namespace ka_tb
