@@ -882,10 +882,12 @@ Status
 
 The model self-test and ``make acl-pcap`` run. The harness has not yet been
 built, because ``kt_acl_top`` has no RTL yet, so none of the tests above has
-run and ``make test-acl`` is not part of ``make test``. The internal nodes of
-``acl_illegal_nodes`` need a backdoor into the level memories, which is bound
-once the RTL is in. The 1,024-rule compiled set of the targets needs the
-driver's compiler and is not yet part of ``acl_line_rate``.
+run and ``make test-acl`` is not part of ``make test``. The illegal internal
+nodes of ``acl_illegal_nodes`` are written through VPI into the RAM wrapper's
+storage, which the harness build makes public. The harness finds each level
+memory by a row it first writes there over APB, so it needs no instance
+names. The 1,024-rule compiled set of the targets needs the driver's compiler
+and is not yet part of ``acl_line_rate``.
 
 Not yet covered
 ===============

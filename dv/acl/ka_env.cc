@@ -7,6 +7,7 @@
 #include "Vkt_acl_top.h"
 #include "kt_acl_regs.h"
 #include "verilated.h"
+#include "verilated_vpi.h"
 
 namespace ka_tb {
 
@@ -312,11 +313,73 @@ void Env::wait_old_retired() {
     throw Abort{"OLD_LIVE stayed set"};
 }
 
+namespace {
+
+constexpr unsigned kRowBits = 39;
+
+void find_memories(vpiHandle scope, std::vector<vpiHandle> &found) {
+  vpiHandle modules = vpi_iterate(vpiModule, scope);
+  if (!modules) return;
+  while (vpiHandle module = vpi_scan(modules)) {
+    if (vpiHandle vars = vpi_iterate(vpiReg, module)) {
+      while (vpiHandle var = vpi_scan(vars)) {
+        if (vpi_get(vpiSize, var) != int(ka::kNodes)) continue;
+        vpiHandle element = vpi_handle_by_index(var, 0);
+        if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(var);
+      }
+    }
+    find_memories(module, found);
+  }
+}
+
+uint64_t row_of(vpiHandle memory, unsigned index) {
+  vpiHandle element = vpi_handle_by_index(memory, PLI_INT32(index));
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  vpi_get_value(element, &value);
+  return (uint64_t(value.value.vector[0].aval) | uint64_t(value.value.vector[1].aval) << 32) &
+         ((uint64_t(1) << kRowBits) - 1);
+}
+
+}  // namespace
+
 void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
-  (void)level;
-  (void)index;
-  (void)word;
-  throw Abort{"no backdoor into the node memories is bound in this harness"};
+  if (level_memories_.empty()) {
+    std::vector<vpiHandle> candidates;
+    find_memories(nullptr, candidates);
+    if (candidates.empty()) throw Abort{"backdoor: no public 2,048 x 39 storage found in the RAM wrappers"};
+    // A distinct leaf at the last index of each level, written over APB
+    level_memories_.assign(ka::kLevels + 1, nullptr);
+    std::vector<uint64_t> marks(ka::kLevels + 1);
+    for (unsigned l = 1; l <= ka::kLevels; ++l) {
+      ka::Node mark;
+      mark.count = uint8_t(rng_() % 4);
+      mark.slots = {uint16_t(rng_() & 0x7FF), uint16_t(rng_() & 0x7FF), uint16_t(l)};
+      marks[l] = mark.word();
+      write_node(l, ka::kNodes - 1, mark);
+    }
+    step(16);
+    for (unsigned l = 1; l <= ka::kLevels; ++l) {
+      for (vpiHandle memory : candidates) {
+        if (row_of(memory, ka::kNodes - 1) != marks[l]) continue;
+        if (level_memories_[l]) throw Abort{"backdoor: two memories hold the row of level " + std::to_string(l)};
+        level_memories_[l] = memory;
+      }
+      if (!level_memories_[l])
+        throw Abort{"backdoor: the row written to level " + std::to_string(l) + " is in no public storage"};
+      note("backdoor: level %u is %s", l, vpi_get_str(vpiFullName, vpiHandle(level_memories_[l])));
+    }
+  }
+  if (level < 1 || level > ka::kLevels || index >= ka::kNodes) throw Abort{"backdoor: no such node"};
+  vpiHandle element = vpi_handle_by_index(vpiHandle(level_memories_[level]), PLI_INT32(index));
+  s_vpi_vecval vector[2] = {{PLI_UINT32(word), 0}, {PLI_UINT32(word >> 32), 0}};
+  s_vpi_value value;
+  value.format = vpiVectorVal;
+  value.value.vector = vector;
+  vpi_put_value(element, &value, nullptr, vpiNoDelay);
+  if (row_of(vpiHandle(level_memories_[level]), index) != (word & ((uint64_t(1) << kRowBits) - 1)))
+    throw Abort{"backdoor: the row did not take the written value"};
+  image_.nodes[level][index] = int64_t(word);
 }
 
 // DRAIN AND COUNTERS

@@ -168,7 +168,9 @@ class Env : public harness::Log {
   const Options &options() const { return options_; }
   void finish();
 
-  // Node row written past the APB checks (illegal fields), for the error tests
+  // Node row written past the APB checks (illegal fields), for the error tests.
+  // The level memories are found by writing a row to each over APB and
+  // looking for it in the public RAM storage.
   void backdoor_node(unsigned level, unsigned index, uint64_t word);
 
  private:
@@ -238,6 +240,7 @@ class Env : public harness::Log {
 
   std::unique_ptr<ApbPort> apb_;
   Figures figures_;
+  std::vector<void *> level_memories_;  // VPI handles, level 1 at index 1
 };
 
 // TEST REGISTRY

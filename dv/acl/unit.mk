@@ -54,8 +54,8 @@ ACL_JOBS ?= 2
 ACL_TESTS ?= all
 
 # Assertions on, random initial state, fixed seeds from the harness
-ACL_VERILATE_FLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
-  --top-module kt_acl_top $(VLT_WAIVERS) -f $(ACL_F) -o tb_acl \
+ACL_VERILATE_FLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique --vpi \
+  --top-module kt_acl_top $(VLT_WAIVERS) $(ACL_DIR)/ka_backdoor.vlt -f $(ACL_F) -o tb_acl \
   -CFLAGS "-O2 -std=c++17 -I$(ACL_DIR) -I$(ROOT)/dv/model -I$(ROOT)/dv/top -I$(ROOT)/sw" $(ACL_SOURCES)
 
 ACL_SIM_BIN := $(ACL_BUILD)/sim/tb_acl
@@ -64,11 +64,11 @@ ACL_RUN_FLAGS = --seed $(SEED) --jobs $(ACL_JOBS) --pcap-dir $(ACL_PCAPS)
 
 .PHONY: test-acl test-acl-vl acl-targets
 
-$(ACL_SIM_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk
+$(ACL_SIM_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk $(ACL_DIR)/ka_backdoor.vlt
 	mkdir -p $(@D)
 	$(SIM_VERILATE) $(ACL_VERILATE_FLAGS) -Mdir $(@D)
 
-$(ACL_VL_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk
+$(ACL_VL_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk $(ACL_DIR)/ka_backdoor.vlt
 	mkdir -p $(@D)
 	$(VERILATOR) $(ACL_VERILATE_FLAGS) -Mdir $(@D)
 
