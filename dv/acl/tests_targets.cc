@@ -8,7 +8,7 @@ namespace {
 constexpr unsigned kLatencyTarget = 64;
 constexpr size_t kLineRateFrames = 20000;
 constexpr unsigned kDeepLevels = 7;  // cuts of one bit below the root
-constexpr unsigned kTree1Offset = 1024;
+constexpr unsigned kTree1Offset = 512;  // T1 below the upper half, which the firewall set takes
 
 // Two trees of depth 8, binary cuts of source bits 31:25 in T0 and of
 // destination bits 31:25 in T1, leaves at level 7 holding 2 and 1 rules.
