@@ -245,4 +245,45 @@ package kt_acl_pkg;
   localparam int unsigned KA_INDEX_W = 16;
   localparam int unsigned KA_INDEX_LEVEL_LSB = 16;
 
+  // ---------------------------------------------------------------------------
+  // LOOKUP PIPELINE
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KA_IDS = 8;  // keys held in the walk's key store
+  localparam int unsigned KA_ID_W = $clog2(KA_IDS);
+  localparam int unsigned KA_PHASE_W = 2;
+  localparam int unsigned KA_WALK_CYCLES = 17;  // issue to both leaves, T1 one cycle behind T0
+  localparam int unsigned KA_LAST_READ = 19;  // cycle of the last rule read after issue
+  localparam int unsigned KA_PUSH_CYCLE = 23;  // cycle of the verdict queue write after issue
+  localparam int unsigned KA_WAIT_W = $clog2(KA_FORCE_WRITE + 1);
+
+  // A tree walk in flight; the leaf is valid once done is set
+  typedef struct packed {
+    logic                      valid;  // a key issued, looked up or not
+    logic                      tree;   // 1 for T1
+    logic [KA_ID_W-1:0]        id;
+    logic [KA_QUOTA_W-1:0]     quota;  // leaf limit of this tree
+    logic                      done;
+    logic                      error;
+    logic [KA_NODE_ADDR_W-1:0] addr;   // node to read in the next level
+    ka_leaf_t                  leaf;
+  } ka_walk_tok_t;
+
+  // What issue took for a key, kept in the walk's store by lookup id
+  typedef struct packed {
+    kt_frame_kind_e         kind;
+    logic [KA_GEN_W-1:0]    generation;
+    logic                   unprogrammed;
+    logic [KA_ACTION_W-1:0] default_action;  // MISS, NON_IP or UNPARSED by kind
+    ka_quota_t              quota;
+  } ka_issue_t;
+
+  // Walk to match: both leaves of one lookup, in cycle 17 after issue
+  typedef struct packed {
+    ka_issue_t    issue;
+    logic         error;  // either walk met an illegal node
+    ka_leaf_t     leaf0;  // count 0 after an error
+    ka_leaf_t     leaf1;
+    kt_full_key_t key;
+  } ka_walk_res_t;
+
 endpackage
