@@ -227,3 +227,8 @@ Policer and pacing engine
 =========================
 
 .. include:: policer_units.rst
+
+Prefix and range ACL
+====================
+
+.. include:: acl_units.rst

@@ -1,0 +1,188 @@
+The ACL's lookup pipeline is three units under ``kt_acl_top``, between the key
+unit and the verdict stream, with the register unit beside them. Its own types
+are at the end of ``kt_acl_pkg``. Every lookup runs the same fixed timeline on
+the 3-cycle slot grid, so verdicts leave in issue order without tags.
+
+Units
+-----
+
+===============  ==============================================================
+Unit             Job
+===============  ==============================================================
+kt_acl_walk      slot grid, issue, committed program and generation, commit,
+                 OLD_LIVE, key store, root registers, the seven level memories
+                 with their write port, both tree walks
+kt_acl_match     rule memory with its write port, read plan from the quota,
+                 two-cycle comparator, lowest-priority pick, forced write slots
+kt_acl_out       16-entry verdict queue with issue credits, ``m_avd``
+kt_acl_key       parser instance, pass-through and key FIFO
+kt_acl_regs      APB4 completer, staging and pending rows, program shadows,
+                 counters
+===============  ==============================================================
+
+Interfaces
+----------
+
+The walk takes the key FIFO's head (``key_valid_i``, ``key_i``, ``kind_i``)
+and pops it with ``key_ready_o`` in the issue cycle. Issue also needs
+``credit_i`` from the queue, takes it with ``reserve_o``, and is held by
+``force_slot_i`` from the match stage. The walk drives the slot phase
+(``phase_o``), which the match stage follows.
+
+Walk to match, in cycle 17 after issue:
+
+==================  =====  =============  =======================================
+Signal              Dir    Type           Meaning
+==================  =====  =============  =======================================
+res_valid_o         out    logic          a key issued 17 cycles ago
+res_o.issue         out    ka_issue_t     kind, generation, UNPROGRAMMED, the
+                                          default action of its kind, the quota
+res_o.leaf0         out    ka_leaf_t      the T0 leaf, count 0 after an error
+res_o.leaf1         out    ka_leaf_t      the T1 leaf
+res_o.error         out    logic          either walk met an illegal node
+res_o.key           out    kt_full_key_t  the key, from the key store
+==================  =====  =============  =======================================
+
+Match to queue:
+
+==================  =====  =============  =======================================
+Signal              Dir    Type           Meaning
+==================  =====  =============  =======================================
+push_o              out    logic          a verdict, 23 cycles after its issue
+avd_o               out    ka_avd_t       the verdict
+credit_o            out    logic          an entry is free and not reserved
+reserve_i           in     logic          a key issues and takes a credit
+==================  =====  =============  =======================================
+
+The register side is as the register unit's port list gives it. The walk
+takes the node pending register (``node_wr_*``), ``shadow``, ``commit_req``
+and ``rule_wr_valid``, and returns ``node_wr_done``, ``commit_done``,
+``old_live``, ``programmed`` and ``generation``. The match stage takes the rule
+pending register and returns ``rule_wr_done``. Every unit drives its own bits
+of ``ka_evt_t`` and the top ORs them.
+
+Timeline
+--------
+
+Issue is cycle 0 and always phase 0 of the grid. T0 runs one cycle ahead of
+T1 through one chain of token registers, so each level has a single decoder
+that serves T0 in one phase and T1 in the next.
+
+=========  =====  ==============================================================
+Cycle      Phase  Step
+=========  =====  ==============================================================
+0          0      key popped with a credit, program and generation taken, key
+                  and issue record written to the store at the lookup's id,
+                  T0 root registered
+1          1      T0 root decoded (chunk select, shift, mask, OR), T1 root
+                  registered
+2L         2L     T0 reads level L (L = 1 to 7)
+2L + 1     2L+1   T0 node decoded from the memory's output, T1 reads level L
+2L + 2     2L+2   T1 node decoded, level L free for a node write
+16         1      T0 leaf final, T1 decodes level 7
+17         2      both leaves to the match stage, rule read 0
+18, 19     0, 1   rule reads 1 and 2
+18 + k     k      read k, first compare cycle: prefix masks from the lengths,
+                  the differing address bits under them, ranges and fields
+19 + k     k + 1  read k, second compare cycle: OR of the differing bits, match
+20 + k     k + 2  read k, pick against the best so far
+23         2      verdict formed and pushed to the queue
+24         0      verdict on ``m_avd`` when the queue was empty
+=========  =====  ==============================================================
+
+Phases are counted modulo 3. Read k of a lookup serves T0's slot k while
+k < q0, then T1's slot k - q0 while k < q0 + q1, so T0 comes first and slots
+within a leaf in order. A strict compare keeps the earlier read on equal
+priorities, which is the specification's tie rule. A read beyond the leaf's
+count, every read of a NON_IP or UNPARSED key and every read of an empty slot
+is not made.
+
+Memories
+--------
+
+All 18 memories are ``kt_ram_sp`` with one cycle of read latency, 2,048 deep.
+The seven level memories are 39 bits wide, one macro each in the ``KT_MACROS``
+build. The rule memory is 429 bits wide and tiles to eleven macros. The
+roots are registers of the committed program.
+
+* Level L is read only in phases 2L and 2L + 1 (mod 3), so a pending node row
+  of that level is written in phase 2L + 2 (mod 3). It is in memory at most
+  three cycles after it is pending, whatever the traffic.
+* A pending rule row is written in any cycle in which the match stage makes no
+  read. The match stage counts slot boundaries while the row waits, and after
+  63 it asserts ``force_slot`` at the next boundary, so no key issues there and
+  all three reads 17 cycles later are free. The longest wait is 208 cycles,
+  under the specification's 216.
+
+Hazards
+-------
+
+* The key store holds 8 keys, indexed by a 3-bit id that steps at each issue.
+  The last read of a key is in cycle 17, and an id comes back no sooner than 24
+  cycles later, so an entry is never overwritten while in use.
+* A commit takes effect at a boundary with ``commit_req`` high, OLD_LIVE clear
+  and neither pending register full. The key issuing at that boundary takes
+  the shadow program and the stepped generation through a bypass, so the
+  committed program register is never read a cycle late.
+* OLD_LIVE is a 19-bit shift register of issues with an old-generation mark,
+  set on every key in cycles 1 to 18 when a commit fires. It is clear once the
+  last key of the earlier generation has passed its last rule read in cycle
+  19, so at most two generations are ever in flight.
+* Commit waits on pending rows, and APB is held during the commit's access
+  phase, so no row can enter between the check and the boundary.
+* NON_IP and UNPARSED keys enter the walk already done and make no reads. Their
+  verdict carries the default action taken at issue, which keeps a defaults
+  change exact between back-to-back keys.
+
+Assertions
+----------
+
+The units check, among others: a node write never in a phase that reads its
+level, a rule write never in a read cycle, every pending row lands within its
+bound, a forced slot makes no read in its rule cycles, issue only on a
+boundary with a key, a credit and no forced slot, T0 and T1 leaves paired and
+within their quota, a commit never with OLD_LIVE set or a row pending, lookups
+of at most two generations in flight, an old-generation lookup marked in
+OLD_LIVE, credits within the queue's depth, and ``m_avd`` held under
+backpressure.
+
+Unit testbench
+--------------
+
+``make test-acl-pipe`` runs the walk, match and queue in the simulator, and
+``make test-acl-pipe-vl`` the same bench in Verilator for coverage. The bench
+plays the key unit and the pending registers. Its reference walks the
+specification's node rules over its own copy of the memories and picks the
+lowest-priority matching candidate, so each verdict is checked bit for bit
+against the program and generation in force at the key's issue. Programs
+alternate between the two halves of every memory and are rewritten only
+after OLD_LIVE has cleared, as the slot-reuse rule asks.
+
+The bench covers random trees of widths 1 to 3 with both quotas, illegal nodes
+of every kind (chunk, width, shift, alignment, internal at level 7, leaf over
+quota) and a rare illegal root, two full-depth trees at full quota, rules
+aimed at prefix edges and range ends with overlapping broad rules of equal
+priority, defaults committed back to back under traffic, commits with a rule
+row pending, write storms at one key per slot and at 148.8 Mpps, and random
+``m_avd`` backpressure.
+
+With seed 1 and the default 12 programs, in the simulator:
+
+================================================  ============  ==============
+Measure                                           Limit         Result
+================================================  ============  ==============
+verdicts checked against the reference            every one     36,703, none
+                                                                wrong
+issue to verdict with ``m_avd`` ready             25 cycles     24 cycles
+issue stalls at one key per slot, full depth and  0             0
+full quota
+keys queued at 148.8 Mpps during a write storm    below 4       at most 1
+forced slots at one key per slot in a write       at least one  9 in 2,000
+storm                                                           cycles
+pending node row to memory                        3 cycles      3 cycles
+pending rule row to memory                        216 cycles    208 cycles
+commit request to commit                          224 cycles    33 cycles
+================================================  ============  ==============
+
+The issue-to-verdict limit is the specification's latency budget from issue
+on, so the 64 cycles from the first beat are measured at the top level.
