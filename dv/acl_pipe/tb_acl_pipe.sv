@@ -509,9 +509,12 @@ module tb;
       begin
         longint start;
         start = cycle;
-        do @(posedge clk); while (!rule_wr_done);
-        if (int'(cycle - start) + 1 > max_rule_land) max_rule_land = int'(cycle - start) + 1;
-        if (int'(cycle - start) + 1 > RuleLandMax) fail("rule row landed late");
+        // A reset drops the pending row
+        do @(posedge clk); while (!rule_wr_done && rst_n);
+        if (rst_n && int'(cycle - start) + 1 > max_rule_land) begin
+          max_rule_land = int'(cycle - start) + 1;
+        end
+        if (rst_n && int'(cycle - start) + 1 > RuleLandMax) fail("rule row landed late");
         @(negedge clk);
         rule_wr_valid = 0;
         rule_busy = 0;
@@ -755,6 +758,7 @@ module tb;
     int seed;
     int programs;
     longint measure_start;
+    int unprog_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("programs=%d", programs)) programs = 12;
     void'($urandom(seed));
@@ -871,6 +875,39 @@ module tb;
       ready_percent = (i % 2) ? 10 : 50;
       run(500);
     end
+    drain();
+
+    // Reset in mid-traffic with a rule row pending, keys offered from the
+    // first cycle after it, then a full program written again
+    key_mode = 1;
+    key_percent = 60;
+    ready_percent = 70;
+    run(300);
+    write_rule((1 - region) * Half + 5, random_rule(5));
+    @(negedge clk);
+    rst_n = 0;
+    key_mode = 0;
+    key_q.delete();
+    expect_q.delete();
+    commits = 0;
+    is_programmed = 0;
+    committed = KA_PROGRAM_RESET;
+    shadow = KA_PROGRAM_RESET;
+    shadow_model = KA_PROGRAM_RESET;
+    node_wr_valid = 0;
+    rule_wr_valid = 0;
+    commit_req = 0;
+    repeat (3) @(negedge clk);
+    unprog_before = unprog_seen;
+    rst_n = 1;
+    key_mode = 1;
+    run(300);
+    drain();
+    if (unprog_seen == unprog_before) fail("no unprogrammed verdict after the reset");
+    load_program('{q1: 2'd2, q0: 2'd1}, 8, p);
+    commit(p);
+    key_mode = 1;
+    run(1000);
     drain();
 
     $display("checked %0d verdicts: %0d hits, %0d node errors, %0d NON_IP, %0d UNPARSED, %0d unprogrammed, %0d ties between rules",
