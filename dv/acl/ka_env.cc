@@ -566,6 +566,8 @@ void Env::sample() {
     return;
   }
   const bool released = cycle_ >= release_cycle_ + kResetRelease;
+  if (!released && (dut.s_pkt_tready_o || dut.m_pkt_tvalid_o || dut.m_avd_tvalid_o || dut.pready_o))
+    error("a ready, valid or PREADY is high before the internal reset is released");
 
   // s_pkt
   const bool ready = dut.s_pkt_tready_o;
