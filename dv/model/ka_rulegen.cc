@@ -300,6 +300,12 @@ const std::vector<Kind> &kinds() {
   return all;
 }
 
+const std::vector<Kind> &fit_kinds() {
+  static const std::vector<Kind> fit = {Kind::acl_like,   Kind::firewall_like,   Kind::firewall_hosts,
+                                        Kind::ipv6_heavy, Kind::nested_prefixes, Kind::overlapping_ranges};
+  return fit;
+}
+
 const char *kind_name(Kind kind) {
   for (const auto &entry : kNames)
     if (entry.kind == kind) return entry.name;

@@ -23,6 +23,9 @@ enum class Kind {
 
 // Every kind, in the order above
 const std::vector<Kind> &kinds();
+// The kinds that a compiled program must fit (all but random_fields, whose
+// lists are for correctness and may not fit any tree)
+const std::vector<Kind> &fit_kinds();
 const char *kind_name(Kind kind);
 // Returns false on an unknown name
 bool kind_from_name(const std::string &name, Kind &kind);

@@ -499,6 +499,7 @@ void test_generators() {
       expect_true(gen::generate(kind, count, 7).size() == rules.size(), name + " repeatable");
     }
   }
+  expect_equal(gen::fit_kinds().size() + 1, gen::kinds().size(), "every kind but the random one is a fit kind");
   const RuleList firewall = gen::firewall_hosts_services(300, 300, 3);
   expect_equal(firewall.size(), 600, "firewall case: 600 rules");
   expect_equal(firewall[0].source_length, 128, "firewall case: hosts are /32");
