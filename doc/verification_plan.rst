@@ -854,6 +854,9 @@ seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
      - Each extension header, chains at and past 56 bytes, a TCP SYN to
        port 22 behind up to eight headers, fragments of both versions, zero
        to three tags, non-IP and unparsed frames, and rules on each L4 state.
+   * - ``acl_port_mode_writes``
+     - CTRL written in every free APB cycle under back-to-back traffic, each
+       frame keyed in the port mode of its first beat.
    * - ``acl_keep_faults``
      - Keep faults on the first six beats of frames of both versions, taken
        as the end of the frame when they come at or before the key.

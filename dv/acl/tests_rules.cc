@@ -376,3 +376,30 @@ KA_TEST(rules, acl_keep_faults) {
 }
 
 }  // namespace ka_tb
+
+namespace ka_tb {
+
+// CTRL WRITES IN TRAFFIC: each frame keys its port in the mode of its first beat
+KA_TEST(rules, acl_port_mode_writes) {
+  std::mt19937_64 &rng = env.rng();
+  ka::RuleList rules;
+  for (unsigned port = 0; port < 3; ++port) {
+    ka::Rule rule;
+    rule.port_mask = uint8_t(1u << port);
+    rule.action = uint8_t(0x50 + port);
+    rules.push_back(rule);
+  }
+  ka::number_rules(rules, 4, 60);
+  const ka::Program program = program_of(rules, {0x5F, 0x5E, 0x5D});
+  env.load(ka::build::root_leaf(rules, 30), program);
+  std::vector<Frame> frames = small_frames(rng, 3000);
+  env.send(frames);
+  while (!env.source().idle()) {
+    if (env.apb_idle()) env.post(true, KA_REG_CTRL, uint32_t(rng() & 1));
+    env.step();
+  }
+  env.drain();
+  env.check_counters();
+}
+
+}  // namespace ka_tb
