@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/kt_ram_sp.sv" -match "*rdata_pad*"
 // kt_top keys on the 11-bit set inside meta_o and leaves the parser's
 // full-width set open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*meta_set_o*"
+// kt_top and the engine key on the parser's record and leave the ACL's full
+// key open.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*key_*_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_join.sv" -match "*key_*_o*"

@@ -183,6 +183,88 @@ package kt_pkg;
   } kt_meta_t;
 
   // ---------------------------------------------------------------------------
+  // FULL KEY (parser instance of the ACL)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    KT_L4_PRESENT = 2'd0,
+    KT_L4_ABSENT  = 2'd1,
+    KT_L4_UNKNOWN = 2'd2
+  } kt_l4_state_e;
+
+  typedef enum logic [1:0] {
+    KT_FRAME_IP       = 2'd0,  // keyed, looked up
+    KT_FRAME_NON_IP   = 2'd1,
+    KT_FRAME_UNPARSED = 2'd2
+  } kt_frame_kind_e;
+
+  localparam int unsigned KT_CHUNK_W = 16;
+  localparam int unsigned KT_CHUNKS = 19;
+
+  // Full key of 304 bits. Chunk c sits at bits
+  // [KT_CHUNK_W*(KT_CHUNKS-1-c) +: KT_CHUNK_W], so chunk 0 is on top.
+  typedef struct packed {
+    logic [2:0]   reserved;  // zero
+    kt_l4_state_e l4_state;
+    logic         ipv6;      // 1 IPv6, 0 IPv4
+    logic [1:0]   port;      // ingress port from TUSER
+    logic [7:0]   proto;     // IPv4 protocol, or IPv6 final next header
+    logic [15:0]  sport;     // zero unless l4_state is present
+    logic [15:0]  dport;
+    logic [127:0] saddr;     // IPv4 address in the low 32 bits, zeros above
+    logic [127:0] daddr;
+  } kt_full_key_t;
+
+  // IPv6 extension-header walk, one beat at a time. Positions count 8-byte
+  // slots from 8 slots before the first extension header, so the 56 bytes of
+  // headers are slots 8 to 14 and the header after them starts at slot 15.
+  localparam int unsigned KT_WALK_POS_W = 5;
+  localparam int unsigned KT_WALK_SLOTS = 4;  // slot starts in one beat
+  localparam int unsigned KT_WALK_CLASSES = 3;  // classes a slot can be entered with
+
+  // What the header at a position is, from the next header value naming it
+  typedef enum logic [1:0] {
+    WALK_OPTS  = 2'd0,  // hop-by-hop, routing or destination options
+    WALK_FRAG  = 2'd1,  // fragment header
+    WALK_PORTS = 2'd2,  // TCP or UDP
+    WALK_END   = 2'd3   // any other header ends the walk
+  } kt_walk_cls_e;
+
+  // How a walk that enters a beat leaves it
+  typedef enum logic [1:0] {
+    EXIT_LATER  = 2'd0,  // next header lies in a later beat
+    EXIT_DONE   = 2'd1,  // L4 state decided
+    EXIT_OFFSET = 2'd2,  // fragment offset in bytes 0 and 1 of the next beat
+    EXIT_DPORT  = 2'd3   // destination port in bytes 0 and 1 of the next beat
+  } kt_walk_exit_e;
+
+  typedef struct packed {
+    kt_walk_exit_e            exit;
+    kt_l4_state_e             l4_state;   // EXIT_DONE
+    logic                     read;       // a header was read, proto is its next header
+    logic [1:0]               read_slot;  // slot of the last header read
+    logic [1:0]               port_slot;  // slot of the ports, present or pending
+    logic [KT_WALK_POS_W-1:0] next_pos;   // EXIT_LATER and EXIT_OFFSET
+    kt_walk_cls_e             next_cls;
+  } kt_walk_step_t;
+
+  // One beat of the walk: the outcome for each slot and class it can be
+  // entered with, and the bytes the record takes from the beat
+  typedef struct packed {
+    kt_walk_step_t [KT_WALK_SLOTS-1:0][KT_WALK_CLASSES-1:0] step;
+    logic [KT_WALK_SLOTS-1:0][3:0][7:0]                     slot_bytes;  // first four of each slot
+    logic [KT_WALK_POS_W-1:0]                               base;        // position of slot 0
+    logic [1:0][7:0]                                        carry;       // bytes 0 and 1
+    logic                                                   carry_have;  // both in the frame
+  } kt_walk_beat_t;
+
+  // Frame fields from the first beat that the parser's own stages do not keep
+  typedef struct packed {
+    logic three_tags;  // a TPID after two VLAN tags
+    logic eth_short;   // frame ends before its ethertype
+    logic v4_first;    // IPv4 fragment offset 0
+  } kt_walk_head_t;
+
+  // ---------------------------------------------------------------------------
   // FLOW STATE
   // ---------------------------------------------------------------------------
   typedef struct packed {

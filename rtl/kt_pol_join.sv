@@ -149,6 +149,8 @@ module kt_pol_join
     .meta_push_o    (meta_push),
     .meta_o         (meta),
     .meta_set_o     (meta_set),
+    .key_full_o     (),
+    .key_kind_o     (),
     .busy_o         (parser_busy),
     .evt_o          (parser_evt)
   );

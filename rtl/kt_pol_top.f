@@ -7,6 +7,8 @@ ${KT_ROOT}/rtl/kt_axis_slice.sv
 ${KT_ROOT}/rtl/kt_ram_sp.sv
 ${KT_ROOT}/rtl/kt_rx_crc.sv
 ${KT_ROOT}/rtl/kt_rx_window.sv
+${KT_ROOT}/rtl/kt_rx_ext_walk.sv
+${KT_ROOT}/rtl/kt_rx_key.sv
 ${KT_ROOT}/rtl/kt_rx_parser.sv
 ${KT_ROOT}/rtl/kt_mul.sv
 ${KT_ROOT}/rtl/kt_pol_join.sv

@@ -6,6 +6,7 @@ module kt_rx_parser
 #(
   parameter int unsigned SetW = KT_SET_W,  // width of meta_set_o
   parameter int unsigned AdmitDepth = KT_ADMIT_D,  // packets accepted and not yet pushed
+  parameter bit FullKey = 1'b0,  // push the full key of the ACL in place of the record
   localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1)
 ) (
   input logic                       clk_i,
@@ -35,6 +36,10 @@ module kt_rx_parser
   output logic                      meta_push_o,
   output kt_meta_t                  meta_o,
   output logic     [      SetW-1:0] meta_set_o,    // set index of meta_o at full width
+
+  // Full key, with meta_push_o when FullKey is set
+  output kt_full_key_t   key_full_o,
+  output kt_frame_kind_e key_kind_o,
 
   output logic    busy_o,
   output kt_evt_t evt_o
@@ -637,10 +642,11 @@ module kt_rx_parser
   logic [KT_PROTO_W-1:0]      proto_out;
   logic [ PortBytes-1:0][7:0] ports_out;
   logic [AddrBytes-1:0][7:0] src_addr, dst_addr;
-  logic [KeyBytes-1:0][7:0] key;
-  logic [    SetW-1:0]      key_set;
-  logic [KT_TAG_W-1:0]      key_tag;
-  logic [KT_WIN_W-1:0]      payload_out;
+  logic     [KeyBytes-1:0][7:0] key;
+  logic     [    SetW-1:0]      key_set;
+  logic     [KT_TAG_W-1:0]      key_tag;
+  logic     [KT_WIN_W-1:0]      payload_out;
+  kt_meta_t                     meta_rec;
 
   assign rec_ip    = rec_q.ipv4 || rec_q.ipv6;
   assign keyed     = rec_ip && (rec_q.ipv6 == rec_q.info.key_v6) && !rec_q.parse_err;
@@ -697,31 +703,104 @@ module kt_rx_parser
   end
 
   always_comb begin
-    meta_o            = '0;
-    meta_o.seq        = rec_q.info.seq;
-    meta_o.port       = rec_q.info.port;
-    meta_o.keyed      = keyed;
-    meta_o.no_l4      = no_l4;
-    meta_o.parse_err  = rec_q.parse_err;
-    meta_o.set        = keyed ? key_set[KT_SET_W-1:0] : '0;
-    meta_o.tag        = keyed ? key_tag : '0;
-    meta_o.proto      = proto_out;
-    meta_o.sport      = {ports_out[0], ports_out[1]};
-    meta_o.dport      = {ports_out[2], ports_out[3]};
-    meta_o.len        = rec_q.len;
-    meta_o.arrival    = rec_q.info.arrival;
-    meta_o.payload    = payload_out;
-    meta_o.pay_bytes  = rec_q.pay_bytes;
-    meta_o.ent_m      = rec_q.info.ent_m;
-    meta_o.ent_n      = rec_q.info.ent_n;
-    meta_o.ent_thr    = rec_q.info.ent_thr;
-    meta_o.wexp       = rec_q.info.wexp;
-    meta_o.bank       = rec_q.info.bank;
-    meta_o.bank_valid = rec_q.info.bank_valid;
+    meta_rec            = '0;
+    meta_rec.seq        = rec_q.info.seq;
+    meta_rec.port       = rec_q.info.port;
+    meta_rec.keyed      = keyed;
+    meta_rec.no_l4      = no_l4;
+    meta_rec.parse_err  = rec_q.parse_err;
+    meta_rec.set        = keyed ? key_set[KT_SET_W-1:0] : '0;
+    meta_rec.tag        = keyed ? key_tag : '0;
+    meta_rec.proto      = proto_out;
+    meta_rec.sport      = {ports_out[0], ports_out[1]};
+    meta_rec.dport      = {ports_out[2], ports_out[3]};
+    meta_rec.len        = rec_q.len;
+    meta_rec.arrival    = rec_q.info.arrival;
+    meta_rec.payload    = payload_out;
+    meta_rec.pay_bytes  = rec_q.pay_bytes;
+    meta_rec.ent_m      = rec_q.info.ent_m;
+    meta_rec.ent_n      = rec_q.info.ent_n;
+    meta_rec.ent_thr    = rec_q.info.ent_thr;
+    meta_rec.wexp       = rec_q.info.wexp;
+    meta_rec.bank       = rec_q.info.bank;
+    meta_rec.bank_valid = rec_q.info.bank_valid;
   end
 
-  assign meta_push_o = push_q;
-  assign meta_set_o  = keyed ? key_set : '0;
+  // ---------------------------------------------------------------------------
+  // FULL KEY
+  // ---------------------------------------------------------------------------
+  // The full key takes the place of the record, so its push follows the key's
+  // own close beat and the record stage above is left without a reader.
+  logic key_late;
+
+  if (FullKey) begin : g_full_key
+    logic                         key_push;
+    logic                         unused_record;
+    logic                         walk_valid;
+    kt_walk_beat_t                walk;
+    kt_walk_head_t                walk_head;
+    logic          [KT_SEQ_W-1:0] key_seq;
+
+    kt_rx_ext_walk u_ext_walk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (eth_valid_q),
+      .first_i    (eth_q.beat.first),
+      .last_i     (eth_q.beat.last),
+      .idx_i      (eth_q.beat.idx),
+      .data_i     (eth_q.beat.data),
+      .frame_len_i(eth_q.stat.frame_len),
+      .l3_quad_i  (eth_q.eth.l3_quad),
+      .valid_o    (walk_valid),
+      .walk_o     (walk),
+      .head_o     (walk_head)
+    );
+
+    kt_rx_key u_key (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (l4_valid_q),
+      .first_i     (l4_q.beat.first),
+      .last_i      (l4_q.beat.last),
+      .idx_i       (l4_q.beat.idx),
+      .data_i      (l4_q.beat.data),
+      .frame_len_i (l4_q.stat.frame_len),
+      .fault_i     (l4_q.stat.fault),
+      .port_i      (l4_q.info.port),
+      .seq_i       (l4_q.info.seq),
+      .ipv4_i      (l4_q.ipv4),
+      .ipv6_i      (l4_q.ipv6),
+      .hdr_err_i   (l4_q.hdr_err),
+      .proto_i     (l4_q.proto),
+      .l4_quad_i   (l4_q.l4_quad),
+      .addr_quad_i (l4_q.addr_quad),
+      .walk_valid_i(walk_valid),
+      .walk_i      (walk),
+      .head_i      (walk_head),
+      .push_o      (key_push),
+      .key_o       (key_full_o),
+      .kind_o      (key_kind_o),
+      .seq_o       (key_seq),
+      .late_keep_o (key_late)
+    );
+
+    always_comb begin
+      meta_o      = '0;
+      meta_o.seq  = key_seq;
+      meta_o.port = key_full_o.port;
+    end
+
+    assign meta_push_o   = key_push;
+    assign meta_set_o    = '0;
+    assign unused_record = ^{meta_rec, key_set};
+  end else begin : g_record
+    assign key_late    = 1'b0;
+    assign key_full_o  = '0;
+    assign key_kind_o  = KT_FRAME_NON_IP;
+    assign meta_o      = meta_rec;
+    assign meta_push_o = push_q;
+    assign meta_set_o  = keyed ? key_set : '0;
+  end
 
   // ---------------------------------------------------------------------------
   // EVENTS
@@ -736,6 +815,13 @@ module kt_rx_parser
     evt_o.parse_err = push_q && rec_q.parse_err;
     evt_o.late_keep = late_keep;
     evt_o.len_sat   = push_q && rec_q.len_sat;
+    if (FullKey) begin
+      evt_o.not_keyed = 1'b0;
+      evt_o.no_l4     = 1'b0;
+      evt_o.parse_err = 1'b0;
+      evt_o.late_keep = key_late;
+      evt_o.len_sat   = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------

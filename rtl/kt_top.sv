@@ -156,6 +156,8 @@ module kt_top
     .meta_push_o    (meta_push),
     .meta_o         (meta_push_data),
     .meta_set_o     (),
+    .key_full_o     (),
+    .key_kind_o     (),
     .busy_o         (parser_busy),
     .evt_o          (evt_parser)
   );

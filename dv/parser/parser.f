@@ -3,6 +3,8 @@
 ../../rtl/kt_fifo.sv
 ../../rtl/kt_axis_slice.sv
 ../../rtl/kt_rx_window.sv
+../../rtl/kt_rx_ext_walk.sv
+../../rtl/kt_rx_key.sv
 ../../rtl/kt_rx_crc.sv
 ../../rtl/kt_rx_parser.sv
 ../../rtl/kt_meta_fifo.sv

@@ -1,7 +1,7 @@
 PARSER_DIR := $(ROOT)/dv/parser
 PARSER_F := $(PARSER_DIR)/parser.f
 PARSER_SRC := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_assert.svh kt_fifo.sv kt_axis_slice.sv \
-  kt_rx_window.sv kt_rx_crc.sv kt_rx_parser.sv kt_meta_fifo.sv) \
+  kt_rx_window.sv kt_rx_ext_walk.sv kt_rx_key.sv kt_rx_crc.sv kt_rx_parser.sv kt_meta_fifo.sv) \
   $(addprefix $(PARSER_DIR)/,kt_parser_ref_pkg.sv kt_parser_tb_pkg.sv tb_parser.sv parser.f)
 
 .PHONY: test-parser test-parser-vl

@@ -4,6 +4,8 @@ ${KT_ROOT}/rtl/kt_pol_pkg.sv
 ${KT_ROOT}/rtl/kt_fifo.sv
 ${KT_ROOT}/rtl/kt_axis_slice.sv
 ${KT_ROOT}/rtl/kt_rx_window.sv
+${KT_ROOT}/rtl/kt_rx_ext_walk.sv
+${KT_ROOT}/rtl/kt_rx_key.sv
 ${KT_ROOT}/rtl/kt_rx_crc.sv
 ${KT_ROOT}/rtl/kt_rx_parser.sv
 ${KT_ROOT}/rtl/kt_pol_join.sv

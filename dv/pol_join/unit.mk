@@ -1,7 +1,7 @@
 POL_JOIN_DIR := $(ROOT)/dv/pol_join
 POL_JOIN_F := $(POL_JOIN_DIR)/pol_join.f
 POL_JOIN_SRC := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_pol_pkg.sv kt_assert.svh kt_fifo.sv \
-  kt_axis_slice.sv kt_rx_window.sv kt_rx_crc.sv kt_rx_parser.sv kt_pol_join.sv) \
+  kt_axis_slice.sv kt_rx_window.sv kt_rx_ext_walk.sv kt_rx_key.sv kt_rx_crc.sv kt_rx_parser.sv kt_pol_join.sv) \
   $(addprefix $(ROOT)/dv/parser/,kt_parser_ref_pkg.sv kt_parser_tb_pkg.sv) \
   $(addprefix $(POL_JOIN_DIR)/,kt_pol_join_ref_pkg.sv tb_pol_join.sv pol_join.f)
 
