@@ -84,6 +84,9 @@ package kt_parser_ref_pkg;
     logic        [127:0] dst;
     logic        [ 15:0] sport;
     logic        [ 15:0] dport;
+    logic        [  7:0] ext_type  [$];  // IPv6 extension headers in order, proto follows the last
+    logic        [  7:0] ext_units [$];  // Hdr Ext Len, the reserved byte of a fragment header
+    logic        [ 12:0] ext_offset[$];  // fragment offset of a fragment header
 
     function new();
       vlans     = 0;
@@ -129,6 +132,19 @@ package kt_parser_ref_pkg;
       ethertype = type_field;
       body      = 0;
       l4_header = 1'b0;
+    endfunction
+
+    function void add_ext(logic [7:0] kind, logic [7:0] units, logic [12:0] offset = '0);
+      ext_type.push_back(kind);
+      ext_units.push_back(units);
+      ext_offset.push_back(offset);
+    endfunction
+
+    function int unsigned ext_bytes();
+      int unsigned total;
+      total = 0;
+      foreach (ext_type[i]) total += (ext_type[i] == 8'd44) ? 8 : 8 * (int'(ext_units[i]) + 1);
+      return total;
     endfunction
   endclass
 
@@ -227,11 +243,11 @@ package kt_parser_ref_pkg;
         add32(spec.dst[31:0]);
         if (spec.ihl > 5) add_noise(4 * (spec.ihl - 5), rng);
       end else if (spec.body == 6) begin
-        ip_len = l4_bytes;
+        ip_len = l4_bytes + spec.ext_bytes();
         if (spec.ip_len >= 0) ip_len = spec.ip_len;
         add32({spec.version, 28'(rng.next())});
         add16(16'(ip_len));
-        add8(spec.proto);
+        add8((spec.ext_type.size() != 0) ? spec.ext_type[0] : spec.proto);
         add8(8'd64);
         add32(spec.src[127:96]);
         add32(spec.src[95:64]);
@@ -241,6 +257,16 @@ package kt_parser_ref_pkg;
         add32(spec.dst[95:64]);
         add32(spec.dst[63:32]);
         add32(spec.dst[31:0]);
+        foreach (spec.ext_type[i]) begin
+          add8((i + 1 < spec.ext_type.size()) ? spec.ext_type[i+1] : spec.proto);
+          add8(spec.ext_units[i]);
+          if (spec.ext_type[i] == 8'd44) begin
+            add16({spec.ext_offset[i], 2'b00, 1'(rng.next())});
+            add32(rng.next());
+          end else begin
+            add_noise(8 * int'(spec.ext_units[i]) + 6, rng);
+          end
+        end
       end
 
       if (spec.l4_header && spec.proto == 8'd6) begin
@@ -281,6 +307,8 @@ package kt_parser_ref_pkg;
     bit len_sat;
     bit ipv6;
     longint unsigned accept_cycle[$];  // filled by the testbench, one per beat
+    kt_full_key_t key;  // full-key parser only
+    kt_frame_kind_e kind;
   endclass
 
   function automatic bit is_tpid(logic [15:0] value);
@@ -491,6 +519,185 @@ package kt_parser_ref_pkg;
         result.meta.set = KT_SET_W'(crc_reflected(key, PolyIeee));
         result.meta.tag = KT_TAG_W'(crc_reflected(key, PolyCastagnoli));
       end
+      return result;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE FULL KEY
+  // ---------------------------------------------------------------------------
+  // The ACL's key, taken from the delivered bytes by the rules alone. The key
+  // is decided on the beats up to the one that holds the last byte it reads.
+  class ref_key_parser_t;
+    function ref_result_t parse(frame_t frame, bit port_mode);
+      ref_result_t result;
+      logic [7:0] b[$];
+      int unsigned last, kept, flen, need, l3;
+      logic [15:0] ethertype;
+      bit unparsed, ip4, ip6, fault_seen;
+      kt_l4_state_e l4;
+      logic [7:0] proto;
+      logic [15:0] sport, dport;
+      logic [127:0] saddr, daddr;
+
+      result = new();
+      result.meta = '0;
+      foreach (frame.data[i]) begin
+        for (int j = 0; j < BeatBytes; j++) b.push_back(frame.data[i][8*j+:8]);
+      end
+      last = frame.data.size() - 1;
+      kept = 0;
+      while (kept < BeatBytes && frame.keep[last][kept]) kept++;
+      flen = BeatBytes * last + kept;
+
+      unparsed = 0;
+      ip4 = 0;
+      ip6 = 0;
+      l4 = KT_L4_PRESENT;
+      proto = 0;
+      sport = 0;
+      dport = 0;
+      saddr = 0;
+      daddr = 0;
+
+      // Ethernet and at most two tags
+      l3 = 14;
+      ethertype = {b[12], b[13]};
+      if (is_tpid(ethertype)) begin
+        l3 = 18;
+        ethertype = {b[16], b[17]};
+        if (is_tpid(ethertype)) begin
+          l3 = 22;
+          ethertype = {b[20], b[21]};
+          if (is_tpid(ethertype)) unparsed = 1;
+        end
+      end
+      need = l3;
+      if (flen < l3) unparsed = 1;
+      ip4 = !unparsed && (ethertype == 16'h0800);
+      ip6 = !unparsed && (ethertype == 16'h86DD);
+
+      if (ip4) begin
+        int unsigned ihl, l4_at;
+        need = l3 + 20;
+        ihl = b[l3][3:0];
+        if (b[l3][7:4] != 4 || ihl < 5) begin
+          unparsed = 1;
+          need = l3 + 1;
+        end else if (flen < l3 + 20) begin
+          unparsed = 1;
+        end else begin
+          proto = b[l3+9];
+          for (int i = 0; i < 4; i++) begin
+            saddr[31-8*i-:8] = b[l3+12+i];
+            daddr[31-8*i-:8] = b[l3+16+i];
+          end
+          if ({b[l3+6][4:0], b[l3+7]} != 0 || (proto != 6 && proto != 17)) begin
+            l4 = KT_L4_ABSENT;
+          end else begin
+            l4_at = l3 + 4 * ihl;
+            need  = l4_at + 4;
+            if (flen < l4_at + 4) l4 = KT_L4_UNKNOWN;
+            else begin
+              sport = {b[l4_at], b[l4_at+1]};
+              dport = {b[l4_at+2], b[l4_at+3]};
+            end
+          end
+        end
+      end else if (ip6) begin
+        need = l3 + 40;
+        if (b[l3][7:4] != 6) begin
+          unparsed = 1;
+          need = l3 + 1;
+        end else if (flen < l3 + 40) begin
+          unparsed = 1;
+        end else begin
+          int unsigned offset, at, length;
+          logic [7:0] next;
+          for (int i = 0; i < 16; i++) begin
+            saddr[127-8*i-:8] = b[l3+8+i];
+            daddr[127-8*i-:8] = b[l3+24+i];
+          end
+          next = b[l3+6];
+          proto = next;
+          offset = 0;  // extension bytes walked
+          forever begin
+            at = l3 + 40 + offset;
+            if (next == 0 || next == 43 || next == 44 || next == 60) begin
+              if (offset >= 56) begin
+                l4 = KT_L4_UNKNOWN;
+                break;
+              end
+              length = (next == 44) ? 8 : 8 * (int'(b[at+1]) + 1);
+              need = at + ((next == 44) ? 4 : 2);
+              if (flen < need) begin
+                l4 = KT_L4_UNKNOWN;
+                break;
+              end
+              proto = b[at];
+              if (next == 44 && {b[at+2], b[at+3][7:3]} != 0) begin
+                l4 = KT_L4_ABSENT;
+                break;
+              end
+              if (offset + length > 56) begin
+                l4 = KT_L4_UNKNOWN;
+                break;
+              end
+              offset += length;
+              next = proto;
+            end else if (next == 6 || next == 17) begin
+              need = at + 4;
+              if (flen < need) l4 = KT_L4_UNKNOWN;
+              else begin
+                sport = {b[at], b[at+1]};
+                dport = {b[at+2], b[at+3]};
+              end
+              break;
+            end else begin
+              l4 = KT_L4_ABSENT;
+              break;
+            end
+          end
+        end
+      end
+
+      // Close beat, and TKEEP faults up to it
+      result.close_beat = (need - 1) / BeatBytes;
+      if (result.close_beat > last) result.close_beat = last;
+      fault_seen = 0;
+      result.late_faults = 0;
+      foreach (frame.keep[i]) begin
+        bit fault;
+        if (i == last) begin
+          fault = (kept == 0);
+          for (int j = 0; j < BeatBytes; j++) begin
+            if (frame.keep[i][j] != (j < kept)) fault = 1;
+          end
+        end else begin
+          fault = (frame.keep[i] != '1);
+        end
+        if (fault && i <= result.close_beat) fault_seen = 1;
+        if (fault && i > result.close_beat) result.late_faults++;
+      end
+
+      result.key = '0;
+      result.key.port = port_mode ? frame.user[0] : 2'd0;
+      if (fault_seen || unparsed) result.kind = KT_FRAME_UNPARSED;
+      else if (!ip4 && !ip6) result.kind = KT_FRAME_NON_IP;
+      else result.kind = KT_FRAME_IP;
+      if (result.kind == KT_FRAME_IP) begin
+        result.key.l4_state = l4;
+        result.key.ipv6 = ip6;
+        result.key.proto = proto;
+        if (l4 == KT_L4_PRESENT) begin
+          result.key.sport = sport;
+          result.key.dport = dport;
+        end
+        result.key.saddr = saddr;
+        result.key.daddr = daddr;
+      end
+      result.ipv6 = ip6;
+      result.meta.port = result.key.port;
       return result;
     endfunction
   endclass

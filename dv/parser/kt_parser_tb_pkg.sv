@@ -45,9 +45,10 @@ package kt_parser_tb_pkg;
   endclass
 
   class traffic_t;
-    rng_t        rng;
-    builder_t    builder;
-    ref_parser_t ref_parser;
+    rng_t            rng;
+    builder_t        builder;
+    ref_parser_t     ref_parser;
+    ref_key_parser_t ref_key;
     report_t     report;
     frame_t      out                                                       [$];
     bit          port_mode;  // configuration the directed frames will meet
@@ -57,6 +58,7 @@ package kt_parser_tb_pkg;
       rng        = new(seed);
       builder    = new();
       ref_parser = new();
+      ref_key    = new();
       report     = errors;
     endfunction
 
@@ -348,6 +350,306 @@ package kt_parser_tb_pkg;
       spec.pad_to = rng.chance(80) ? 60 : 0;
       if (rng.chance(10)) spec.cut = rng.range(1, 120);
       return spec;
+    endfunction
+
+    // Hand-worked full key of a directed frame: kind, L4 state, protocol,
+    // whether the ports are keyed, and the close beat. -1 skips a value.
+    function void intend_key(frame_t frame, kt_frame_kind_e kind, int l4_state = -1,
+                             int proto = -1, int ports = -1, int close_beat = -1,
+                             int late = 0);
+      ref_result_t result;
+      result = ref_key.parse(frame, port_mode);
+      if (result.kind != kind) begin
+        report.fail($sformatf("%s: kind %s, intended %s", frame.name, result.kind.name(),
+                              kind.name()));
+      end
+      if (l4_state >= 0 && result.key.l4_state != kt_l4_state_e'(l4_state)) begin
+        report.fail($sformatf("%s: L4 state %0d, intended %0d", frame.name, result.key.l4_state,
+                              l4_state));
+      end
+      if (proto >= 0 && result.key.proto != proto) begin
+        report.fail($sformatf("%s: protocol %0d, intended %0d", frame.name, result.key.proto, proto
+                    ));
+      end
+      if (ports >= 0 && (({result.key.sport, result.key.dport} != 0) != ports))
+        report.fail({frame.name, ": ports not as intended"});
+      if (close_beat >= 0 && result.close_beat != close_beat) begin
+        report.fail($sformatf(
+                    "%s: close beat %0d, intended %0d", frame.name, result.close_beat, close_beat));
+      end
+      if (result.late_faults != late) report.fail({frame.name, ": late faults not as intended"});
+      out.push_back(frame);
+    endfunction
+
+    // IPv6 with the given extension headers, each as type and Hdr Ext Len
+    function pkt_spec_t chain6(logic [7:0] final_next, int unsigned payload, int unsigned vlans,
+                               logic [7:0] kinds[$], logic [7:0] units[$]);
+      pkt_spec_t spec;
+      spec = l4_6(final_next, payload);
+      spec.vlans = vlans;
+      foreach (kinds[i]) spec.add_ext(kinds[i], units[i]);
+      return spec;
+    endfunction
+
+    // Directed cases of the full key, each with its hand-worked outcome
+    function void directed_key(logic [KT_USER_W-1:0] port);
+      pkt_spec_t spec;
+      frame_t    frame;
+      localparam int Present = KT_L4_PRESENT;
+      localparam int Absent = KT_L4_ABSENT;
+      localparam int Unknown = KT_L4_UNKNOWN;
+
+      // IPv4
+      intend_key(make("k ipv4 tcp", tcp4(100), port), KT_FRAME_IP, Present, 6, 1, 1);
+      spec = udp4(50);
+      spec.vlans = 1;
+      intend_key(make("k ipv4 udp one tag", spec, port), KT_FRAME_IP, Present, 17, 1, 1);
+      spec = tcp4(60);
+      spec.vlans = 2;
+      spec.ihl = 15;
+      intend_key(make("k ipv4 options two tags", spec, port), KT_FRAME_IP, Present, 6, 1, 2);
+      spec = tcp4(56);
+      spec.set_ipv4(8'd1);
+      intend_key(make("k ipv4 icmp", spec, port), KT_FRAME_IP, Absent, 1, 0, 1);
+      spec = tcp4(100);
+      spec.frag = 13'd185;
+      spec.l4_header = 0;
+      intend_key(make("k ipv4 non-first fragment", spec, port), KT_FRAME_IP, Absent, 6, 0, 1);
+      spec = udp4(100);
+      spec.frag = 13'h1000;
+      spec.l4_header = 0;
+      intend_key(make("k ipv4 fragment offset 4096", spec, port), KT_FRAME_IP, Absent, 17, 0, 1);
+      spec = tcp4(40);
+      spec.ip_flags = 3'b001;
+      intend_key(make("k ipv4 first fragment", spec, port), KT_FRAME_IP, Present, 6, 1, 1);
+      spec = tcp4(20);
+      spec.doff = 2;
+      intend_key(make("k ipv4 tcp offset below five", spec, port), KT_FRAME_IP, Present, 6, 1, 1);
+
+      // IPv6 without extension headers
+      intend_key(make("k ipv6 tcp", l4_6(8'd6, 40), port), KT_FRAME_IP, Present, 6, 1, 1);
+      spec = l4_6(8'd17, 40);
+      spec.vlans = 2;
+      intend_key(make("k ipv6 udp ports across beats", spec, port), KT_FRAME_IP, Present, 17, 1, 2);
+      intend_key(make("k ipv6 icmpv6", l4_6(8'd58, 30), port), KT_FRAME_IP, Absent, 58, 0, 1);
+      spec = l4_6(8'd59, 0);
+      spec.l4_header = 0;
+      intend_key(make("k ipv6 no next header", spec, port), KT_FRAME_IP, Absent, 59, 0, 1);
+
+      // Each extension header alone
+      intend_key(make("k hop-by-hop", chain6(8'd6, 20, 0, '{8'd0}, '{8'd0}), port), KT_FRAME_IP,
+                 Present, 6, 1, 2);
+      intend_key(make("k routing", chain6(8'd17, 20, 1, '{8'd43}, '{8'd1}), port), KT_FRAME_IP,
+                 Present, 17, 1, 2);
+      intend_key(make("k fragment", chain6(8'd6, 20, 0, '{8'd44}, '{8'd0}), port), KT_FRAME_IP,
+                 Present, 6, 1, 2);
+      intend_key(make("k destination options", chain6(8'd6, 20, 2, '{8'd60}, '{8'd2}), port),
+                 KT_FRAME_IP, Present, 6, 1, 2);
+      intend_key(make("k options then icmpv6", chain6(8'd58, 20, 0, '{8'd60}, '{8'd0}), port),
+                 KT_FRAME_IP, Absent, 58, 0, 1);
+      intend_key(make("k options then no next", chain6(8'd59, 0, 0, '{8'd0}, '{8'd0}), port),
+                 KT_FRAME_IP, Absent, 59, 0, 1);
+
+      // Fragment headers of IPv6: the reserved byte is not a length
+      intend_key(make("k fragment reserved byte", chain6(8'd6, 20, 0, '{8'd44}, '{8'd5}), port),
+                 KT_FRAME_IP, Present, 6, 1, 2);
+      spec = l4_6(8'd6, 20);
+      spec.add_ext(8'd44, 8'd0, 13'd100);
+      spec.l4_header = 0;
+      intend_key(make("k ipv6 non-first fragment", spec, port), KT_FRAME_IP, Absent, 6, 0, 1);
+      spec = chain6(8'd6, 20, 0, '{8'd0}, '{8'd0});
+      spec.add_ext(8'd44, 8'd0, 13'd1);
+      spec.add_ext(8'd60, 8'd0);
+      intend_key(make("k non-first fragment before options", spec, port), KT_FRAME_IP, Absent,
+                 60, 0, 2);
+      spec = l4_6(8'd17, 20);
+      spec.vlans = 2;
+      spec.add_ext(8'd44, 8'd0, 13'd0);
+      intend_key(make("k first fragment across beats", spec, port), KT_FRAME_IP, Present, 17, 1,
+                 2);
+      spec = l4_6(8'd17, 20);
+      spec.vlans = 2;
+      spec.add_ext(8'd44, 8'd0, 13'd8);
+      spec.l4_header = 0;
+      intend_key(make("k non-first fragment across beats", spec, port), KT_FRAME_IP, Absent, 17, 0,
+                 2);
+      spec = chain6(8'd6, 20, 2, '{8'd0, 8'd43, 8'd60, 8'd60}, '{8'd0, 8'd0, 8'd0, 8'd0});
+      spec.add_ext(8'd44, 8'd3, 13'd0);
+      intend_key(make("k fragment at a beat edge", spec, port), KT_FRAME_IP, Present, 6, 1, 3);
+
+      // Chains at and past 56 bytes
+      intend_key(make("k seven headers, two tags", chain6(8'd6, 40, 2,
+                      '{8'd0, 8'd43, 8'd44, 8'd60, 8'd60, 8'd43, 8'd60},
+                      '{8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0}), port),
+                 KT_FRAME_IP, Present, 6, 1, 3);
+      intend_key(make("k 56 bytes in two", chain6(8'd17, 40, 0, '{8'd60, 8'd43}, '{8'd3, 8'd2}),
+                      port), KT_FRAME_IP, Present, 17, 1, 3);
+      intend_key(make("k 56 bytes in one", chain6(8'd6, 40, 1, '{8'd0}, '{8'd6}), port),
+                 KT_FRAME_IP, Present, 6, 1, 3);
+      intend_key(make("k 56 bytes then options", chain6(8'd6, 40, 0,
+                      '{8'd0, 8'd60, 8'd60, 8'd43}, '{8'd4, 8'd0, 8'd0, 8'd0}), port),
+                 KT_FRAME_IP, Unknown, 43, 0, 3);
+      intend_key(make("k 56 bytes then fragment", chain6(8'd6, 40, 2,
+                      '{8'd60, 8'd44}, '{8'd6, 8'd0}), port),
+                 KT_FRAME_IP, Unknown, 44, 0, 1);
+      intend_key(make("k 64 bytes in one", chain6(8'd6, 40, 0, '{8'd60}, '{8'd7}), port),
+                 KT_FRAME_IP, Unknown, 6, 0, 1);
+      intend_key(make("k header runs past 56", chain6(8'd17, 40, 1,
+                      '{8'd0, 8'd43, 8'd60}, '{8'd2, 8'd1, 8'd2}), port),
+                 KT_FRAME_IP, Unknown, 17, 0, 3);
+      intend_key(make("k eight fragment headers", chain6(8'd6, 40, 0,
+                      '{8'd44, 8'd44, 8'd44, 8'd44, 8'd44, 8'd44, 8'd44, 8'd44},
+                      '{8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0}), port),
+                 KT_FRAME_IP, Unknown, 44, 0, 3);
+      intend_key(make("k 56 bytes then icmpv6", chain6(8'd58, 40, 2, '{8'd43}, '{8'd6}), port),
+                 KT_FRAME_IP, Absent, 58, 0, 1);
+
+      // Truncated frames
+      spec = l4_6(8'd6, 40);
+      spec.cut = 50;
+      intend_key(make("k cut in ipv6 addresses", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 1);
+      spec = l4_6(8'd6, 40);
+      spec.cut = 54;
+      spec.pad_to = 0;
+      intend_key(make("k cut after ipv6 header", spec, port), KT_FRAME_IP, Unknown, 6, 0, 1);
+      spec = chain6(8'd6, 40, 0, '{8'd0}, '{8'd0});
+      spec.cut = 55;
+      intend_key(make("k cut in extension header", spec, port), KT_FRAME_IP, Unknown, 0, 0, 1);
+      spec = chain6(8'd6, 40, 0, '{8'd44}, '{8'd0});
+      spec.cut = 57;
+      intend_key(make("k cut before fragment offset", spec, port), KT_FRAME_IP, Unknown, 44, 0, 1);
+      spec = chain6(8'd17, 40, 2, '{8'd44}, '{8'd0});
+      spec.cut = 64;
+      intend_key(make("k cut at fragment offset", spec, port), KT_FRAME_IP, Unknown, 44, 0, 1);
+      spec = chain6(8'd17, 40, 2, '{8'd44}, '{8'd0});
+      spec.cut = 65;
+      intend_key(make("k cut inside fragment offset", spec, port), KT_FRAME_IP, Unknown, 44, 0, 2);
+      spec = chain6(8'd6, 40, 2, '{8'd0}, '{8'd0});
+      spec.cut = 72;
+      intend_key(make("k cut in ports", spec, port), KT_FRAME_IP, Unknown, 6, 0, 2);
+      spec = l4_6(8'd6, 40);
+      spec.vlans = 2;
+      spec.cut = 64;
+      intend_key(make("k cut at destination port", spec, port), KT_FRAME_IP, Unknown, 6, 0, 1);
+      spec = l4_6(8'd6, 40);
+      spec.vlans = 2;
+      spec.cut = 65;
+      intend_key(make("k cut inside destination port", spec, port), KT_FRAME_IP, Unknown, 6, 0, 2);
+      spec = tcp4(40);
+      spec.ihl = 8;
+      spec.cut = 46;
+      intend_key(make("k cut before ipv4 ports", spec, port), KT_FRAME_IP, Unknown, 6, 0, 1);
+      spec = tcp4(40);
+      spec.cut = 30;
+      intend_key(make("k cut in ipv4 addresses", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = raw(16'h0806, 40);
+      spec.cut = 10;
+      intend_key(make("k cut in ethernet header", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = tcp4(10);
+      spec.vlans = 1;
+      spec.cut = 16;
+      intend_key(make("k cut in tag", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+
+      // Headers that cannot be keyed
+      spec = tcp4(20);
+      spec.version = 4'd5;
+      intend_key(make("k ipv4 version five", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = tcp4(20);
+      spec.ihl = 4;
+      intend_key(make("k ihl below five", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = l4_6(8'd6, 20);
+      spec.version = 4'd4;
+      intend_key(make("k ipv6 version four", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = tcp4(20);
+      spec.ethertype = 16'h86DD;
+      intend_key(make("k ipv4 header under ipv6 type", spec, port), KT_FRAME_UNPARSED, -1, 0, 0,
+                 0);
+
+      // Tags and other types
+      spec = tcp4(20);
+      spec.vlans = 3;
+      intend_key(make("k three tags", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      spec = tcp4(20);
+      spec.vlans = 3;
+      spec.tpid[2] = 16'h88A8;
+      intend_key(make("k three tags, s-tag last", spec, port), KT_FRAME_UNPARSED, -1, 0, 0, 0);
+      intend_key(make("k arp", raw(16'h0806, 28), port), KT_FRAME_NON_IP, -1, 0, 0, 0);
+      spec = raw(16'h88CC, 40);
+      spec.vlans = 2;
+      intend_key(make("k lldp two tags", spec, port), KT_FRAME_NON_IP, -1, 0, 0, 0);
+
+      // TKEEP faults before and after the close beat
+      frame = make("k tkeep fault before close", chain6(8'd6, 100, 0, '{8'd60}, '{8'd1}), port);
+      frame.keep[1] = 32'hFFFF_FFFE;
+      intend_key(frame, KT_FRAME_UNPARSED, -1, 0, 0, 2);
+      frame = make("k tkeep fault after close", udp4(200), port);
+      frame.keep[3] = 32'h7FFF_FFFF;
+      intend_key(frame, KT_FRAME_IP, Present, 17, 1, 1, 1);
+      frame = make("k tkeep fault on non-ip", raw(16'h0806, 28), port);
+      frame.keep[0] = 32'hFFFF_0FFF;
+      intend_key(frame, KT_FRAME_UNPARSED, -1, 0, 0, 0);
+    endfunction
+
+    // Every cut of two deep stacks, byte by byte
+    function void cuts_key(logic [KT_USER_W-1:0] port);
+      pkt_spec_t spec;
+      for (int cut = 1; cut <= 140; cut++) begin
+        spec = chain6(8'd6, 40, 2, '{8'd0, 8'd44, 8'd60}, '{8'd1, 8'd0, 8'd2});
+        spec.cut = cut;
+        spec.pad_to = 0;
+        out.push_back(make($sformatf("k cut v6 %0d", cut), spec, port));
+      end
+      for (int cut = 1; cut <= 100; cut++) begin
+        spec = tcp4(40);
+        spec.vlans = 1;
+        spec.ihl = 12;
+        spec.cut = cut;
+        spec.pad_to = 0;
+        out.push_back(make($sformatf("k cut v4 %0d", cut), spec, port));
+      end
+    endfunction
+
+    // IPv6 with random extension headers, near and past the limit
+    function pkt_spec_t random_key_spec();
+      pkt_spec_t spec;
+      spec = random_spec();
+      if (spec.body == 6 && rng.chance(60)) begin
+        int unsigned count;
+        count = rng.chance(70) ? rng.range(1, 4) : rng.range(5, 9);
+        for (int unsigned i = 0; i < count; i++) begin
+          logic [7:0] kind;
+          logic [7:0] units;
+          logic [12:0] offset;
+          case (rng.below(4))
+            0: kind = 8'd0;
+            1: kind = 8'd43;
+            2: kind = 8'd44;
+            default: kind = 8'd60;
+          endcase
+          units = rng.chance(70) ? 8'(rng.below(2)) : rng.chance(80) ? 8'(rng.range(2, 7)) :
+              8'(rng.next());
+          if (units > 8'd30) units = 8'd30;
+          offset = rng.chance(75) ? 13'd0 : 13'(rng.next());
+          spec.add_ext(kind, (kind == 8'd44 && rng.chance(70)) ? 8'd0 : units, offset);
+        end
+        if (rng.chance(15)) begin
+          spec.proto = rng.chance(50) ? 8'd59 : 8'd58;
+          spec.l4_header = 0;
+        end
+      end
+      return spec;
+    endfunction
+
+    function frame_t random_key_frame(string phase);
+      frame_t frame;
+      frame = make(phase, random_key_spec(), KT_USER_W'(rng.next()));
+      if (rng.chance(6)) begin
+        int unsigned beat;
+        beat = rng.below(frame.keep.size());
+        frame.keep[beat] = rng.chance(50) ? KT_KEEP_W'(rng.next()) :
+            frame.keep[beat] >> rng.range(1, 31);
+      end
+      return frame;
     endfunction
 
     // A random frame, now and then with a TKEEP fault

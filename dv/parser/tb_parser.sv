@@ -1,5 +1,7 @@
 // Unit testbench of the receive parser and the metadata FIFO.
-module tb_parser;
+module tb_parser #(
+    parameter bit FullKey = 1'b0  // the ACL's parser, checked on its full key
+);
   import kt_pkg::*;
   import kt_parser_ref_pkg::*;
   import kt_parser_tb_pkg::*;
@@ -37,8 +39,12 @@ module tb_parser;
   logic                        pop_enable;
   logic                        busy;
   kt_evt_t                     evt;
+  kt_full_key_t                key_full;
+  kt_frame_kind_e              key_kind;
 
-  kt_rx_parser u_parser (
+  kt_rx_parser #(
+      .FullKey(FullKey)
+  ) u_parser (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .time_ns_i      (time_ns),
@@ -59,6 +65,9 @@ module tb_parser;
       .meta_level_i   (meta_level),
       .meta_push_o    (meta_push),
       .meta_o         (meta_in),
+      .meta_set_o     (),
+      .key_full_o     (key_full),
+      .key_kind_o     (key_kind),
       .busy_o         (busy),
       .evt_o          (evt)
   );
@@ -87,6 +96,7 @@ module tb_parser;
   traffic_t                    traffic;  // frame content
   rng_t                        rng_bus;  // cycle by cycle choices
   ref_parser_t                 ref_parser;
+  ref_key_parser_t             ref_key;
   longint unsigned             cycle;
 
   // Knobs, in percent
@@ -123,6 +133,8 @@ module tb_parser;
   int unsigned obs_stall, exp_stall;
   int unsigned seen_keyed, seen_pay_full, seen_close5, seen_admit_block;
   int unsigned seen_push_accept, seen_push_accept_limit;  // first beat accepted as a record leaves
+  int unsigned seen_kind[3], seen_l4[3], seen_key_close3;
+  longint unsigned last_latency;  // first beat to push, of the last record
 
   function automatic kt_cfg_t random_cfg();
     kt_cfg_t value;
@@ -225,25 +237,31 @@ module tb_parser;
         report.fail("beat accepted with nothing offered");
       end else begin
         if (first_accept) begin
-          cur_exp = ref_parser.parse(cur_frame, cfg.port_mode, cfg.key_v6);
-          cur_exp.meta.seq = KT_SEQ_W'(tb_seq);
-          cur_exp.meta.arrival = KT_TIME_W'(time_ns >> cfg.tscale);
-          cur_exp.meta.ent_m = cfg.ent_m;
-          cur_exp.meta.ent_n = cfg.ent_n;
-          cur_exp.meta.ent_thr = cfg.ent_thr;
-          cur_exp.meta.wexp = cfg.wexp;
-          cur_exp.meta.bank = cfg.bank;
-          cur_exp.meta.bank_valid = cfg.bank_valid;
+          // The full-key parser's record holds only the sequence number and port
+          if (FullKey) begin
+            cur_exp = ref_key.parse(cur_frame, cfg.port_mode);
+            cur_exp.meta.seq = KT_SEQ_W'(tb_seq);
+          end else begin
+            cur_exp = ref_parser.parse(cur_frame, cfg.port_mode, cfg.key_v6);
+            cur_exp.meta.seq = KT_SEQ_W'(tb_seq);
+            cur_exp.meta.arrival = KT_TIME_W'(time_ns >> cfg.tscale);
+            cur_exp.meta.ent_m = cfg.ent_m;
+            cur_exp.meta.ent_n = cfg.ent_n;
+            cur_exp.meta.ent_thr = cfg.ent_thr;
+            cur_exp.meta.wexp = cfg.wexp;
+            cur_exp.meta.bank = cfg.bank;
+            cur_exp.meta.bank_valid = cfg.bank_valid;
+            exp_not_keyed += !cur_exp.meta.keyed;
+            exp_no_l4 += cur_exp.meta.no_l4;
+            exp_parse_err += cur_exp.meta.parse_err;
+            exp_len_sat += cur_exp.len_sat;
+          end
           if (evt.rx_port !== cur_exp.meta.port) report.fail("evt rx_port wrong");
           if (!enable || !admit) report.fail("first beat accepted without admission");
           push_q.push_back(cur_exp);
           tb_seq++;
           inflight++;
           exp_rx_pkt++;
-          exp_not_keyed += !cur_exp.meta.keyed;
-          exp_no_l4 += cur_exp.meta.no_l4;
-          exp_parse_err += cur_exp.meta.parse_err;
-          exp_len_sat += cur_exp.len_sat;
           exp_late += cur_exp.late_faults;
         end
         cur_exp.accept_cycle.push_back(cycle);
@@ -275,10 +293,13 @@ module tb_parser;
                       cycle - want.accept_cycle[want.close_beat]
                       ));
         end
-        if (evt.not_keyed !== !want.meta.keyed) report.fail("evt not_keyed wrong at push");
+        if (evt.not_keyed !== (!FullKey && !want.meta.keyed))
+          report.fail("evt not_keyed wrong at push");
         if (evt.no_l4 !== want.meta.no_l4) report.fail("evt no_l4 wrong at push");
         if (evt.parse_err !== want.meta.parse_err) report.fail("evt parse_err wrong at push");
-        if (evt.len_sat !== want.len_sat) report.fail("evt len_sat wrong at push");
+        if (evt.len_sat !== (!FullKey && want.len_sat)) report.fail("evt len_sat wrong at push");
+        if (FullKey) check_key(want);
+        last_latency = cycle - want.accept_cycle[0];
         seen_keyed += want.meta.keyed;
         seen_pay_full += (want.meta.pay_bytes == KT_WIN_BYTES);
         seen_close5 += (want.close_beat == 5);
@@ -310,6 +331,20 @@ module tb_parser;
     m_tready   <= rng_bus.chance(sink_pct);
     pop_enable <= !pop_stop && rng_bus.chance(pop_pct);
   endtask
+
+  function automatic void check_key(ref_result_t want);
+    string tag;
+    tag = $sformatf("key seq %0d", want.meta.seq);
+    if (key_kind !== want.kind) begin
+      report.fail($sformatf("%s: kind %s, expected %s", tag, key_kind.name(), want.kind.name()));
+    end
+    if (key_full !== want.key) begin
+      report.fail($sformatf("%s: key\n  got      %h\n  expected %h", tag, key_full, want.key));
+    end
+    seen_kind[want.kind]++;
+    if (want.kind == KT_FRAME_IP) seen_l4[want.key.l4_state]++;
+    if (want.kind == KT_FRAME_IP && want.close_beat == 3) seen_key_close3++;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // SEQUENCE HELPERS
@@ -369,7 +404,7 @@ module tb_parser;
 
   task automatic random_frames(int unsigned count, string phase);
     for (int unsigned n = 0; n < count; n++) begin
-      frame_q.push_back(traffic.random_frame(phase));
+      frame_q.push_back(FullKey ? traffic.random_key_frame(phase) : traffic.random_frame(phase));
       while (frame_q.size() > 8) @(posedge clk);
     end
   endtask
@@ -378,7 +413,19 @@ module tb_parser;
     traffic.port_mode = cfg.port_mode;
     traffic.key_v6 = cfg.key_v6;
     traffic.directed(port);
+    if (FullKey) begin
+      traffic.directed_key(port);
+      traffic.cuts_key(port);
+    end
     while (traffic.out.size() != 0) frame_q.push_back(traffic.out.pop_front());
+  endtask
+
+  // Cycles from first beat to push of one frame sent alone at full rate
+  task automatic latency(string name, pkt_spec_t spec);
+    set_knobs(0, 100, 100, 0);
+    frame_q.push_back(traffic.make(name, spec, 0));
+    wait_drained(name);
+    $display("latency %s: %0d cycles from first beat to push", name, last_latency);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -411,6 +458,7 @@ module tb_parser;
     traffic = new(seed, report);
     rng_bus = new(seed + 1000);
     ref_parser = new();
+    ref_key = new();
     pass_check = new();
     cycle = 0;
     pop_stop = 0;
@@ -556,12 +604,30 @@ module tb_parser;
     random_frames(400, "after second reset");
     wait_drained("after second reset");
 
-    if (seen_keyed == 0 || seen_pay_full == 0 || seen_close5 == 0 || seen_admit_block == 0) begin
+    if (FullKey) begin
+      latency("deepest stack", traffic.chain6(8'd6, 100, 2,
+              '{8'd0, 8'd43, 8'd44, 8'd60, 8'd60, 8'd43, 8'd60},
+              '{8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0}));
+      latency("ipv4 tcp", traffic.tcp4(6));
+      foreach (seen_kind[i]) begin
+        if (seen_kind[i] == 0) report.fail($sformatf("no frame of kind %0d", i));
+        if (seen_l4[i] == 0) report.fail($sformatf("no IP frame of L4 state %0d", i));
+      end
+      if (seen_key_close3 == 0 || seen_admit_block == 0)
+        report.fail("a class of key was never produced");
+      $display("tb_parser: kinds IP %0d, non-IP %0d, unparsed %0d", seen_kind[0], seen_kind[1],
+               seen_kind[2]);
+      $display("tb_parser: L4 present %0d, absent %0d, unknown %0d, %0d closed on beat 3",
+               seen_l4[0], seen_l4[1], seen_l4[2], seen_key_close3);
+    end else if (seen_keyed == 0 || seen_pay_full == 0 || seen_close5 == 0
+                 || seen_admit_block == 0) begin
       report.fail("a class of record was never produced");
     end
     $display("tb_parser: %0d records and %0d beats checked", records_done, pass_check.beats_done);
-    $display("tb_parser: %0d keyed, %0d full windows, %0d closed on beat 5", seen_keyed,
-             seen_pay_full, seen_close5);
+    if (!FullKey) begin
+      $display("tb_parser: %0d keyed, %0d full windows, %0d closed on beat 5", seen_keyed,
+               seen_pay_full, seen_close5);
+    end
     if (report.errors != 0) $fatal(1, "tb_parser: FAILED with %0d errors", report.errors);
     $display("tb_parser: PASSED");
     $finish;

@@ -19,3 +19,20 @@ $(BUILD)/parser-vl/Vtb_parser: $(PARSER_SRC)
 
 test-parser-vl: $(BUILD)/parser-vl/Vtb_parser
 	$< +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The same bench on the ACL's parser, which pushes the full key
+.PHONY: test-parser-acl test-parser-acl-vl
+UNIT_TESTS += test-parser-acl
+
+test-parser-acl:
+	mkdir -p $(BUILD)/parser-acl
+	cd $(BUILD)/parser-acl && $(SIM) -F $(PARSER_F) --top tb_parser -GFullKey=1 --seed $(SEED) \
+	  +seed=$(SEED)
+
+$(BUILD)/parser-acl-vl/Vtb_parser: $(PARSER_SRC)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique -F $(PARSER_F) --top-module tb_parser -GFullKey=1 \
+	  -Mdir $(BUILD)/parser-acl-vl -j 2
+
+test-parser-acl-vl: $(BUILD)/parser-acl-vl/Vtb_parser
+	$< +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
