@@ -65,15 +65,6 @@ module kt_rx_ext_walk
     return data[8*index+:8];
   endfunction
 
-  function automatic kt_walk_cls_e classify(logic [7:0] next_header);
-    case (next_header)
-      NextHopOpts, NextRouting, NextDestOpts: return WALK_OPTS;
-      NextFragment: return WALK_FRAG;
-      NextTcp, NextUdp: return WALK_PORTS;
-      default: return WALK_END;
-    endcase
-  endfunction
-
   // ---------------------------------------------------------------------------
   // SLOT STAGE
   // ---------------------------------------------------------------------------
@@ -114,7 +105,12 @@ module kt_rx_ext_walk
       slot.head_have = (lanes_in >= LaneCntW'(offset + 2));
       slot.full_have = (offset + 4 <= KT_DATA_W / 8) && (lanes_in >= LaneCntW'(offset + 4));
       slot.pos       = slots_d.base + PosW'(k);
-      slot.cls       = classify(slot.bytes[0]);
+      case (slot.bytes[0])
+        NextHopOpts, NextRouting, NextDestOpts: slot.cls = WALK_OPTS;
+        NextFragment: slot.cls = WALK_FRAG;
+        NextTcp, NextUdp: slot.cls = WALK_PORTS;
+        default: slot.cls = WALK_END;
+      endcase
       slot.offset_nz = (slot.bytes[2] != '0) || (slot.bytes[3][7:3] != '0);
 
       // Positions past the 56 bytes only need to read as past

@@ -72,15 +72,6 @@ module kt_rx_key
     logic [KT_PROTO_W-1:0]  pend_next;  // next header of a fragment header waiting for its offset
   } walk_t;
 
-  function automatic kt_walk_cls_e classify(logic [7:0] next_header);
-    case (next_header)
-      NextHopOpts, NextRouting, NextDestOpts: return WALK_OPTS;
-      NextFragment: return WALK_FRAG;
-      ProtoTcp, ProtoUdp: return WALK_PORTS;
-      default: return WALK_END;
-    endcase
-  endfunction
-
   function automatic walk_t decide(walk_t walk, kt_l4_state_e l4_state);
     walk_t result;
     result          = walk;
@@ -129,7 +120,12 @@ module kt_rx_key
     walk_init       = '0;
     walk_init.proto = proto_i;
     walk_init.pos   = FirstPos;
-    walk_init.cls   = classify(proto_i);
+    case (proto_i)
+      NextHopOpts, NextRouting, NextDestOpts: walk_init.cls = WALK_OPTS;
+      NextFragment: walk_init.cls = WALK_FRAG;
+      ProtoTcp, ProtoUdp: walk_init.cls = WALK_PORTS;
+      default: walk_init.cls = WALK_END;
+    endcase
     if (!ip_frame) begin
       walk_init.done = 1'b1;
     end else if (ipv4_i && (!head_i.v4_first || walk_init.cls != WALK_PORTS)) begin
@@ -160,8 +156,6 @@ module kt_rx_key
           walk = decide(walk, KT_L4_ABSENT);
         end else if (walk.cls == WALK_END) begin
           walk = decide(walk, KT_L4_ABSENT);
-        end else if (walk.cls != WALK_PORTS && walk.pos == EndPos) begin
-          walk = decide(walk, KT_L4_UNKNOWN);
         end
       end
     end
@@ -334,6 +328,11 @@ module kt_rx_key
   `KT_ASSERT(ports_present,
              push_q && kind_q == KT_FRAME_IP |-> walk_q.done && walk_q.pend == PEND_NONE)
   `KT_ASSERT(pos_range, active && !walk_d.done |-> walk_d.pos >= FirstPos && walk_d.pos <= EndPos)
+
+  // A fragment header at the edge of a beat sits at slot 8, 9, 12 or 13, so
+  // the header after it never starts past the 56 bytes and the offset alone
+  // decides
+  `KT_ASSERT(offset_inside, active && walk_d.pend == PEND_OFFSET |-> walk_d.pos < EndPos)
   `KT_ASSERT_KNOWN(push_known, push_q)
   `KT_ASSERT(key_known, push_q |-> !$isunknown({key_o, kind_o, seq_o}))
   `KT_COVER(kind_non_ip, push_q && kind_q == KT_FRAME_NON_IP)
