@@ -241,6 +241,17 @@ Verilator (``make test-<unit>-vl``).
        stalling, the admission limit with the FIFO not popped, random
        traffic, and reset in mid-traffic with a frame in the first cycle
        after it.
+   * - parser-acl
+     - The same bench on the ACL's build of the parser, checking the full
+       key and frame kind of every push against a reference key parser in
+       the testbench. It adds hand-worked cases of each IPv6 extension
+       header alone, chains at 56 bytes and past them, fragments of both
+       versions (first, non-first, at a beat edge, with a reserved byte),
+       one to three tags, non-IP frames, headers that cannot be keyed,
+       TKEEP faults before and after the close beat, every cut of two deep
+       stacks byte by byte, and random extension-header chains. It prints
+       the cycles from first beat to push of the deepest stack and of an
+       IPv4 TCP frame.
    * - pipe
      - Update pipeline, flow table and scanner against a serial C++ model,
        at full size and at four sets by two ways. The scenarios cover the
