@@ -223,6 +223,97 @@ beat at the latest, plus its pipeline), the record queue, the wait for a slot
 verdict FIFO. The admission limit of four records bounds the queue term.
 Measured figures are in the README.
 
+Full key of the ACL
+===================
+
+The ACL keys its lookups through an instance of ``kt_rx_parser`` with the
+parameter ``FullKey`` set. ``kt_top`` and the engine keep it at its default,
+so their parsers are built as before and leave the new outputs open. With
+``FullKey`` set, the parser pushes a 304-bit key (``kt_full_key_t``) and a
+frame kind (``kt_frame_kind_e``) with ``meta_push_o``, one per frame and in
+frame order, in place of the metadata record. Admission, the pass-through to
+``m_pkt`` and the Ethernet, IP and L4 stages are shared. The record stage
+is left without a reader, and synthesis removes it. The fields of the key and
+the rules for the frame kind and the L4 state belong to the ACL's
+specification.
+
+==============  ============================================  ===================
+Output          With ``FullKey``                              Default
+==============  ============================================  ===================
+meta_push_o     push of the key, at the key's close beat      push of the record
+key_full_o      the key, valid with the push                  zero
+key_kind_o      the frame kind, valid with the push           ``KT_FRAME_NON_IP``
+meta_o          sequence number and port, the rest zero       the record
+meta_set_o      zero                                          the set index
+evt_o           ``rx_pkt``, ``rx_port``, ``rx_stall``, and    every event
+                ``late_keep`` for TKEEP faults after the
+                key's close beat, the rest zero
+==============  ============================================  ===================
+
+Extension-header walk
+---------------------
+
+Extension headers start 40 bytes after the IP header, at byte 54, 58 or 62
+of the frame. Every header is a multiple of 8 bytes long, so we count
+positions in 8-byte slots, with the 56 bytes that the walk may cover as slots
+8 to 14 and the header after them at slot 15. In every beat the slots start
+at lanes 2, 10, 18 and 26, or 6, 14, 22 and 30, depending on the number of
+VLAN tags.
+
+Following the chain one header after the other does not fit in a cycle at
+480 MHz, because a beat can hold four headers and each step is a compare, an
+add and a select. The walk is therefore split into three stages, of which
+only the last depends on the frame's state:
+
+* Slot stage (``kt_rx_ext_walk``, beside the IP stage). For each of the four
+  slot starts of the beat it keeps the first four bytes, the class of the next
+  header they name (options, fragment, TCP or UDP, or the end of the walk), the
+  position after the slot as an options header, whether the fragment offset is
+  zero, and which of the bytes the frame holds.
+* Walk stage (``kt_rx_ext_walk``, beside the L4 stage). For each slot and each
+  class the walk can enter it with, it works out where the walk leaves the
+  beat: at a position in a later beat, decided, or with bytes pending in the
+  next beat. The twelve outcomes are found from slot 3 back to slot 0, so a
+  header that ends inside the beat takes the outcome already found for the
+  slot it leads to.
+* Key record (``kt_rx_key``, beside the record stage). The frame's walk state
+  holds the position and class of the next header, the last next header
+  read and any pending bytes. In each beat it selects one of the twelve
+  outcomes, or passes the beat by, so the loop through the state register is
+  one select wide.
+
+When the slots start at lane 6, slot 3 ends in the next beat. A fragment
+header there waits for its offset, and a TCP or UDP header for its
+destination port, in bytes 0 and 1 of the next beat. The key record also
+holds the address window and, for IPv4, a port window at the offset that the
+IHL gives, both as ``kt_rx_window`` instances on the L4 stage's beat.
+
+Close and push
+--------------
+
+The key closes at the beat that holds the last byte it reads, or at TLAST.
+An IP frame never closes before beat 1, because the addresses end there
+whatever the tags. The push follows the close beat by five cycles, as the
+record's does. The last byte a key can read is frame byte 121 (two tags,
+IPv6, 56 bytes of extension headers, then the ports), so every key closes by
+beat 3, which an assertion checks. TKEEP faults are judged up to the close
+beat, and later ones count as ``late_keep``.
+
+Admission is unchanged. ``AdmitDepth`` bounds the frames accepted and not
+yet pushed, and the ACL sets it from its key queue, as the engine does with
+its record queue.
+
+The number of cycles from the acceptance of a frame's first beat to the push
+of its key, with beats back to back and ``m_pkt`` ready, is measured by
+``make test-parser-acl``:
+
+===============================================================  ======
+Frame                                                            Cycles
+===============================================================  ======
+Two VLAN tags, IPv6, 56 bytes of extension headers, TCP          8
+IPv4 and TCP without options, 60 bytes                           6
+===============================================================  ======
+
 Policer and pacing engine
 =========================
 
