@@ -98,8 +98,10 @@ module kt_rx_ext_walk
       slot   = '0;
       offset = (odd_quad ? 6 : 2) + 8 * k;
       for (int unsigned b = 0; b < 4; b++) begin
-        if (offset + b < KT_DATA_W / 8) begin
-          slot.bytes[b] = lane(data_i, offset + b);
+        if (!odd_quad) begin
+          slot.bytes[b] = lane(data_i, 2 + 8 * k + b);
+        end else if (6 + 8 * k + b < KT_DATA_W / 8) begin
+          slot.bytes[b] = lane(data_i, 6 + 8 * k + b);
         end
       end
       slot.head_have = (lanes_in >= LaneCntW'(offset + 2));
@@ -171,6 +173,7 @@ module kt_rx_ext_walk
     logic             read_ok;
     logic  [PosW-1:0] next;
     kt_walk_step_t ports, on, later;
+    kt_walk_step_t [KT_WALK_CLASSES-1:0] row;  // outcomes of the slot a header leads to
 
     walk_d            = '0;
     walk_d.base       = slots_q.base;
@@ -197,10 +200,15 @@ module kt_rx_ext_walk
 
       // Options or fragment header at this slot
       for (int c = 0; c < 2; c++) begin
-        frag         = (kt_walk_cls_e'(c) == WALK_FRAG);
-        next         = frag ? slot.pos + PosW'(1) : slot.next_opts;
-        read_ok      = frag ? slot.full_have : slot.head_have;
-        later        = walk_d.step[2'(next-slots_q.base)][slot.cls];
+        frag    = (kt_walk_cls_e'(c) == WALK_FRAG);
+        next    = frag ? slot.pos + PosW'(1) : slot.next_opts;
+        read_ok = frag ? slot.full_have : slot.head_have;
+        row     = walk_d.step[2'(next-slots_q.base)];
+        case (slot.cls)
+          WALK_FRAG:  later = row[WALK_FRAG];
+          WALK_PORTS: later = row[WALK_PORTS];
+          default:    later = row[WALK_OPTS];
+        endcase
         on           = '0;
         on.exit      = EXIT_DONE;
         on.l4_state  = KT_L4_UNKNOWN;

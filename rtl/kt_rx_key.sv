@@ -140,9 +140,10 @@ module kt_rx_key
   assign walk_in = first_i ? walk_init : walk_q;
 
   always_comb begin
-    walk_t                    walk;
-    kt_walk_step_t            step;
-    logic          [PosW-1:0] slot;
+    walk_t                               walk;
+    kt_walk_step_t                       step;
+    kt_walk_step_t [KT_WALK_CLASSES-1:0] row;
+    logic          [           PosW-1:0] slot;
     walk = walk_in;
 
     // Bytes left over from the previous beat
@@ -170,7 +171,12 @@ module kt_rx_key
 
     // IPv6 headers that start in this beat
     slot = walk.pos - walk_i.base;
-    step = walk_i.step[slot[1:0]][walk.cls];
+    row  = walk_i.step[slot[1:0]];
+    case (walk.cls)
+      WALK_FRAG:  step = row[WALK_FRAG];
+      WALK_PORTS: step = row[WALK_PORTS];
+      default:    step = row[WALK_OPTS];
+    endcase
     if (ipv6_i && !walk.done && walk.pend == PEND_NONE && walk.pos >= walk_i.base
         && slot < PosW'(KT_WALK_SLOTS)) begin
       if (step.read) begin
