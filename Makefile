@@ -18,7 +18,7 @@ all: lint test elab
 # ---------------------------------------------------------------------------
 # LINT: both shipped builds (RAM on flops for simulation, RAM on macros)
 # ---------------------------------------------------------------------------
-lint: format-check lint-pol
+lint: format-check lint-pol lint-parser-acl
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_top
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
@@ -33,6 +33,12 @@ lint-pol:
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F) --top-module kt_pol_top
 	$(SLANG) -q --top kt_pol_top -f $(POL_TOP_F)
 	$(SLANG) -q --top kt_pol_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F)
+
+# The parser's full-key build, which the ACL instantiates
+.PHONY: lint-parser-acl
+lint-parser-acl:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_rx_parser -GFullKey=1
+	$(SLANG) -q --top kt_rx_parser -GFullKey=1 -f $(TOP_F)
 
 # Verible formatting of the hand-written RTL (the entropy table is generated)
 VERIBLE_FORMAT ?= verible-verilog-format
@@ -59,12 +65,15 @@ lint-compile:
 # ---------------------------------------------------------------------------
 # ELAB: the design as synthesis reads it
 # ---------------------------------------------------------------------------
-elab: elab-pol
+elab: elab-pol elab-parser-acl
 	$(ELAB_CMD) --top kt_top -f $(TOP_F)
 
-.PHONY: elab-pol
+.PHONY: elab-pol elab-parser-acl
 elab-pol:
 	$(ELAB_CMD) --top kt_pol_top -f $(POL_TOP_F)
+
+elab-parser-acl:
+	$(ELAB_CMD) --top kt_rx_parser -G FullKey=1 -f $(TOP_F)
 
 # ---------------------------------------------------------------------------
 # TESTS: each dv/<unit>/unit.mk appends its phony target to UNIT_TESTS

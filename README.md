@@ -104,12 +104,13 @@ make ci
 ```
 
 It runs `make lint` (Verible formatting, then Verilator `-Wall` and slang on
-the four shipped builds, each block with its RAM on flops and on macros),
+the four shipped builds, each block with its RAM on flops and on macros, and
+on the parser's full-key build for the ACL),
 `make test` (unit testbenches, the model self-tests and the top-level tests of
 both blocks on the team simulator, with assertions on), `make elab` (both
-blocks read as synthesis reads them, refusing latches, loops and undriven or
-multiply driven nets), `make coverage` (line, branch and cover-point coverage
-with Verilator), `make formal` (SymbiYosys proofs of both update pipelines)
+blocks and the parser's full-key build read as synthesis reads them, refusing
+latches, loops and undriven or multiply driven nets), `make coverage` (line,
+branch and cover-point coverage with Verilator), `make formal` (SymbiYosys proofs of both update pipelines)
 and `make mutants` (60 deliberate one-line faults, 30 in each block).
 `make formal` also proves the engine's scrubbing rule on the metering rules
 alone. The
