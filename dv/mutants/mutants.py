@@ -20,6 +20,7 @@ TESTS = [
     (r"kt_pol_regs", "test-pol-regs"),
     (r"kt_pol_rate", "test-pol-rate"),
     (r"kt_pol_", "test-pol"),
+    (r"kt_rx_ext_walk|kt_rx_key", "test-parser-acl"),
     (r"kt_rx_|kt_meta_fifo", "test-parser"),
     (r"kt_flow_|kt_update_pipe", "test-pipe"),
     (r"kt_feature_alu|kt_recip|kt_mul", "test-alu"),
