@@ -248,7 +248,7 @@ Verilator (``make test-<unit>-vl``).
        header alone, chains at 56 bytes and past them, fragments of both
        versions (first, non-first, at a beat edge, with a reserved byte),
        one to three tags, non-IP frames, headers that cannot be keyed,
-       TKEEP faults before and after the close beat, every cut of two deep
+       TKEEP faults before and after the close beat, every cut of four deep
        stacks byte by byte, and random extension-header chains. It prints
        the cycles from first beat to push of the deepest stack and of an
        IPv4 TCP frame.

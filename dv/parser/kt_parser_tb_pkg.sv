@@ -590,9 +590,25 @@ package kt_parser_tb_pkg;
       intend_key(frame, KT_FRAME_UNPARSED, -1, 0, 0, 0);
     endfunction
 
-    // Every cut of two deep stacks, byte by byte
+    // Every cut of four deep stacks, byte by byte
     function void cuts_key(logic [KT_USER_W-1:0] port);
       pkt_spec_t spec;
+      for (int cut = 56; cut <= 90; cut++) begin
+        spec = l4_6(8'd17, 40);
+        spec.vlans = 2;
+        spec.add_ext(8'd44, 8'd0, 13'(cut % 2));
+        spec.add_ext(8'd60, 8'd0);
+        spec.cut = cut;
+        spec.pad_to = 0;
+        out.push_back(make($sformatf("k cut edge fragment %0d", cut), spec, port));
+      end
+      for (int cut = 100; cut <= 124; cut++) begin
+        spec = chain6(8'd6, 40, 0, '{8'd0, 8'd60, 8'd43, 8'd44, 8'd60, 8'd60, 8'd43},
+                      '{8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0});
+        spec.cut = cut;
+        spec.pad_to = 0;
+        out.push_back(make($sformatf("k cut 56 bytes %0d", cut), spec, port));
+      end
       for (int cut = 1; cut <= 140; cut++) begin
         spec = chain6(8'd6, 40, 2, '{8'd0, 8'd44, 8'd60}, '{8'd1, 8'd0, 8'd2});
         spec.cut = cut;
