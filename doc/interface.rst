@@ -488,34 +488,57 @@ Offset    Name           Access  Reset        Description
 0x020     OCCUPANCY      RO      0x00000000   valid entries, bits 13:0
 0x024     INFLIGHT       RO      0x00000000   packets in flight, bank 0 in bits
                                               7:0, bank 1 in bits 15:8
-0x100     RX_PKTS        RO      0            accepted packets
-0x104     RX_PORT0       RO      0            accepted packets of port 0
-0x108     RX_PORT1       RO      0            of port 1
-0x10C     RX_PORT2       RO      0            of port 2
-0x110     RX_PORT3       RO      0            of port 3
-0x114     RX_STALLS      RO      0            cycles with s_axis_tvalid_i high
+0x100     RX_PKTS        RW      0            accepted packets
+0x108     RX_PORT0       RW      0            accepted packets of port 0
+0x110     RX_PORT1       RW      0            of port 1
+0x118     RX_PORT2       RW      0            of port 2
+0x120     RX_PORT3       RW      0            of port 3
+0x128     RX_STALLS      RW      0            cycles with s_axis_tvalid_i high
                                               and s_axis_tready_o low after
                                               the sweep
-0x118     NOT_KEYED      RO      0            not-keyed packets
-0x11C     NO_L4          RO      0            keyed packets without L4 header
-0x120     PARSE_ERR      RO      0            packets with a parse error
-0x124     LATE_KEEP      RO      0            keep faults after the record
-0x128     LEN_SAT        RO      0            saturated length samples
-0x12C     HITS           RO      0            keyed packets that hit
-0x130     NEW_FLOWS      RO      0            keyed packets that missed
-0x134     EVICTED        RO      0            flows exported as evicted
-0x138     AGED           RO      0            flows exported as aged
-0x13C     FLUSHED        RO      0            flows exported as flushed
-0x140     ENT_LOW        RO      0            verdicts with entropy low
-0x144     VERDICTS       RO      0            verdicts sent
-0x148     EXPORTS        RO      0            export records sent
+0x130     NOT_KEYED      RW      0            not-keyed packets
+0x138     NO_L4          RW      0            keyed packets without L4 header
+0x140     PARSE_ERR      RW      0            packets with a parse error
+0x148     LATE_KEEP      RW      0            keep faults after the record
+0x150     LEN_SAT        RW      0            saturated length samples
+0x158     HITS           RW      0            keyed packets that hit
+0x160     NEW_FLOWS      RW      0            keyed packets that missed
+0x168     EVICTED        RW      0            flows exported as evicted
+0x170     AGED           RW      0            flows exported as aged
+0x178     FLUSHED        RW      0            flows exported as flushed
+0x180     ENT_LOW        RW      0            verdicts with entropy low
+0x188     VERDICTS       RW      0            verdicts sent
+0x190     EXPORTS        RW      0            export records sent
 0x400     NODE[0..254]   RW      undefined    shadow bank node i at 0x400 + 4i
 ========  =============  ======  ===========  ===================================
 
-Counters are 32 bits wide and wrap. An event is counted at most four cycles
-after it happens, and a read returns the count before any increment in the
-same cycle. The port counters count by the port used in the key, so in 1x100G
-mode every packet counts on port 0.
+The counters from 0x100 are 64 bits wide and wrap. Each has its low word at
+the offset in the table and its high word at the offset plus 4. An event is
+counted at most four cycles after it happens. The port counters count by the
+port used in the key, so in 1x100G mode every packet counts on port 0.
+
+Counters
+--------
+
+A count of 64 bits is read and written through one 32-bit latch, which all
+counters of the block share and reset clears.
+
+=========================  ====================================================
+Access                     Effect
+=========================  ====================================================
+read of a low word         returns bits 31:0 of the count and loads the latch
+                           with bits 63:32 of the same count
+read of a high word        returns the latch, whichever counter it belongs to
+write of a high word       loads the latch, no counter changes
+write of a low word        sets the count to the latch in bits 63:32 and the
+                           written word in bits 31:0
+=========================  ====================================================
+
+Software therefore reads a count low word first and presets or clears it high
+word first. The two accesses of a pair must follow each other, because any
+low-word read or high-word write in between, of any counter, replaces the
+latch. A counter word written without all four strobes gets PSLVERR and
+changes neither the count nor the latch.
 
 ID
 --
@@ -651,7 +674,19 @@ two packets of a new flow back to back          the first inserts, the second
                                                 hits
 TSCALE change with flows present or a packet    PSLVERR, no change
 in flight
-counter read and increment in the same cycle    the read returns the old count
+low-word read and an increment of that          the read returns the low word
+counter in the same cycle                       before the increment, and the
+                                                latch takes the high word
+                                                before it
+increments, a carry into bit 32 among them,     the high-word read returns the
+between the low-word and high-word read of one  latched word, so the pair is
+count                                           the count at the low-word read
+low-word write and an increment of that         the write wins and that
+counter in the same cycle                       increment is lost
+high-word write and an increment in the same    the increment counts and the
+cycle                                           latch takes the written word
+low-word read between the two writes of a       the low-word write stores the
+preset                                          high word latched by the read
 ==============================================  ===============================
 
 Reset

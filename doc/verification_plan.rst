@@ -263,8 +263,19 @@ Verilator (``make test-<unit>-vl``).
        reset in traffic.
    * - regs
      - Register file against a model of the register map: held accesses,
-       PSLVERR rules, bank and in-flight rules, counters with their wrap,
-       the first-beat hold of TSCALE writes, and random accesses.
+       PSLVERR rules, bank and in-flight rules, the first-beat hold of
+       TSCALE writes, and random accesses. The 64-bit counters are read in
+       the cycle of an increment, carried into the high word between the two
+       reads of one count, preset near 2^64 and wrapped, and written in the
+       cycle of an increment.
+   * - apb
+     - The APB completer and its counter bank (``make test-apb``), behind a
+       small register block of every access kind and three counters with
+       5-bit increments, against a model: zero wait states, held access
+       phases of 0 to 6 cycles, PSLVERR for unmapped, read-only and
+       write-only words, refused writes and partial strobes, the counter
+       rules of the specification, reset with an access held over it, and
+       random accesses under random increments.
 
 Formal and model checking
 =========================

@@ -64,7 +64,7 @@ module kt_regs
   localparam logic [AddrW-1:0] AddrOccupancy = 12'h020;
   localparam logic [AddrW-1:0] AddrInflight = 12'h024;
 
-  localparam logic [3:0] CntPage = 4'h1;  // counters at 0x100
+  localparam logic [AddrW-1:0] CntBase = 12'h100;
   localparam logic [1:0] NodePage = 2'b01;  // node window at 0x400
   localparam logic [3:0] StrbAll = 4'hF;
 
@@ -101,7 +101,7 @@ module kt_regs
   localparam int unsigned InflightW = 8;
   localparam int unsigned Banks = 2;
 
-  // Counter index is the word offset from 0x100
+  // Counter c has its low word at 0x100 + 8c and its high word 4 above
   localparam int unsigned CntRxPkts = 0;
   localparam int unsigned CntRxPort0 = 1;
   localparam int unsigned CntRxStalls = 5;
@@ -119,16 +119,12 @@ module kt_regs
   localparam int unsigned CntVerdicts = 17;
   localparam int unsigned CntExports = 18;
   localparam int unsigned NumCounters = 19;
-  localparam int unsigned CntIdxW = 5;
-  localparam int unsigned CntW = 32;
 
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
   logic                        access;
   logic                        wr_en;
-  logic                        rd_en;
-  logic                        err;
 
   logic                        sel_id;
   logic                        sel_ctrl;
@@ -140,12 +136,10 @@ module kt_regs
   logic                        sel_status;
   logic                        sel_occupancy;
   logic                        sel_inflight;
-  logic                        sel_cnt;
   logic                        sel_node;
   logic                        mapped;
   logic                        read_only;
   logic                        value_err;
-  logic      [    CntIdxW-1:0] cnt_idx;
 
   logic                        port_mode_q;
   logic                        key_v6_q;
@@ -176,8 +170,8 @@ module kt_regs
 
   logic                   active_q;
   logic [      Banks-1:0] bank_valid_q;
-  logic [  InflightW-1:0] inflight_d    [      Banks];
-  logic [  InflightW-1:0] inflight_q    [      Banks];
+  logic [  InflightW-1:0] inflight_d    [Banks];
+  logic [  InflightW-1:0] inflight_q    [Banks];
   logic [      Banks-1:0] bank_inc;
   logic [      Banks-1:0] bank_dec;
   logic                   shadow;
@@ -186,25 +180,44 @@ module kt_regs
 
   logic [NumCounters-1:0] cnt_inc;
   logic [NumCounters-1:0] cnt_inc_q;
-  logic [       CntW-1:0] cnt_q         [NumCounters];
-  logic [       CntW-1:0] cnt_rdata;
 
   logic [      DataW-1:0] status;
   logic [      DataW-1:0] rdata;
-  logic                   unused_prot;
 
   // ---------------------------------------------------------------------------
   // APB ACCESS
   // ---------------------------------------------------------------------------
-  // The internal reset gates pready_o, so an access that starts in reset is
-  // held until the register file leaves it.
-  assign pready_o = rst_ni;
-  assign access = psel_i && penable_i && pready_o;
-  assign unused_prot = ^pprot_i;
+  kt_apb_completer #(
+      .NumCounters(NumCounters),
+      .CntAddW    (1),
+      .CntBase    (CntBase),
+      .HoldMax    (0)
+  ) u_apb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .paddr_i     (paddr_i),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pready_o    (pready_o),
+    .pslverr_o   (pslverr_o),
+    .hold_i      (1'b0),
+    .mapped_i    (mapped),
+    .read_only_i (read_only),
+    .write_only_i(1'b0),
+    .refuse_i    (pwrite_i && value_err),
+    .rdata_i     (rdata),
+    .access_o    (access),
+    .wr_en_o     (wr_en),
+    .rd_en_o     (),
+    .cnt_add_i   (cnt_inc_q)
+  );
 
   // ADDRESS DECODE
-  assign cnt_idx = paddr_i[CntIdxW+1:2];
-
   always_comb begin
     sel_id = (paddr_i == AddrId);
     sel_ctrl = (paddr_i == AddrCtrl);
@@ -216,14 +229,12 @@ module kt_regs
     sel_status = (paddr_i == AddrStatus);
     sel_occupancy = (paddr_i == AddrOccupancy);
     sel_inflight = (paddr_i == AddrInflight);
-    sel_cnt          = (paddr_i[11:8] == CntPage) && (paddr_i[7] == 1'b0) && (paddr_i[1:0] == 2'b00)
-        && (cnt_idx < CntIdxW'(NumCounters));
     sel_node         = (paddr_i[11:10] == NodePage) && (paddr_i[1:0] == 2'b00)
         && (paddr_i[9:2] != KT_NODE_IDX_W'(KT_TREE_NODES));
 
     mapped = sel_id || sel_ctrl || sel_ent_thr || sel_tscale || sel_age_timeout || sel_age_interval
-        || sel_cmd || sel_status || sel_occupancy || sel_inflight || sel_cnt || sel_node;
-    read_only = sel_id || sel_status || sel_occupancy || sel_inflight || sel_cnt;
+        || sel_cmd || sel_status || sel_occupancy || sel_inflight || sel_node;
+    read_only = sel_id || sel_status || sel_occupancy || sel_inflight;
   end
 
   // WRITE CHECKS
@@ -262,12 +273,7 @@ module kt_regs
 
     value_err = (sel_ctrl && ctrl_bad) || (sel_tscale && tscale_bad) || (sel_cmd && cmd_bad)
         || (sel_node && shadow_busy);
-    err = !mapped || (pwrite_i && (read_only || (pstrb_i != StrbAll) || value_err));
   end
-
-  assign wr_en     = access && pwrite_i && !err;
-  assign rd_en     = access && !pwrite_i;
-  assign pslverr_o = access && err;
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
@@ -448,20 +454,12 @@ module kt_regs
   end
 
   // Increments are registered first, which takes the event logic of the
-  // other units off the 32-bit carry. A count lands one cycle later.
+  // other units off the carry. A count lands one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_inc_q <= '0;
-      for (int c = 0; c < NumCounters; c++) begin
-        cnt_q[c] <= '0;
-      end
     end else begin
       cnt_inc_q <= cnt_inc;
-      for (int c = 0; c < NumCounters; c++) begin
-        if (cnt_inc_q[c]) begin
-          cnt_q[c] <= cnt_q[c] + 1'b1;
-        end
-      end
     end
   end
 
@@ -477,16 +475,6 @@ module kt_regs
     status[StBank1Valid] = bank_valid_q[1];
     status[StShadowBusy] = shadow_busy;
     status[StIdle]       = empty_idle;
-  end
-
-  // Indices 19 to 31 are never selected, so the mux covers the counters only
-  always_comb begin
-    cnt_rdata = '0;
-    for (int c = 0; c < NumCounters; c++) begin
-      if (cnt_idx == CntIdxW'(c)) begin
-        cnt_rdata = cnt_q[c];
-      end
-    end
   end
 
   always_comb begin
@@ -523,9 +511,6 @@ module kt_regs
       rdata[InflightW-1:0]        = inflight_q[0];
       rdata[InflightW+:InflightW] = inflight_q[1];
     end
-    if (sel_cnt) begin
-      rdata = cnt_rdata;
-    end
     if (sel_node) begin
       rdata[NodeLeafBit]            = node_rdata_i.leaf;
       rdata[NodeFselLsb+:KT_FSEL_W] = node_rdata_i.fsel;
@@ -533,20 +518,9 @@ module kt_regs
     end
   end
 
-  assign prdata_o = rd_en ? rdata : '0;
-
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // APB protocol seen from the completer. An access held in reset continues
-  // into the first cycle out of reset without a new setup phase.
-  `KT_ASSERT(apb_enable_order, psel_i && penable_i |-> $past(psel_i && (!penable_i || !pready_o)))
-  `KT_ASSERT(apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
-  `KT_ASSERT(apb_addr_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
-  `KT_ASSERT(apb_data_stable, psel_i && penable_i |-> $stable(pwdata_i) && $stable(pstrb_i))
-  `KT_ASSERT_KNOWN(apb_ctrl_known, {psel_i, penable_i})
-  `KT_ASSERT(apb_resp_known, access |-> !$isunknown({pslverr_o, pwrite_i, paddr_i}))
-
   // Bank rules
   for (genvar b = 0; b < Banks; b++) begin : g_bank_checks
     // A packet never leaves the tree in the cycle it is accepted
@@ -569,7 +543,5 @@ module kt_regs
   `KT_COVER(tscale_refused_busy, access && pwrite_i && sel_tscale && tscale_locked)
   `KT_COVER(tscale_setup_meets_first_beat,
             psel_i && !penable_i && pwrite_i && sel_tscale && evt_i.rx_pkt)
-  `KT_COVER(hits_read_on_increment,
-            rd_en && sel_cnt && (cnt_idx == CntIdxW'(CntHits)) && cnt_inc_q[CntHits])
 
 endmodule

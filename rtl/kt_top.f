@@ -20,5 +20,6 @@ ${KT_ROOT}/rtl/kt_tree_stage.sv
 ${KT_ROOT}/rtl/kt_tree.sv
 ${KT_ROOT}/rtl/kt_verdict.sv
 ${KT_ROOT}/rtl/kt_export.sv
+${KT_ROOT}/rtl/kt_apb_completer.sv
 ${KT_ROOT}/rtl/kt_regs.sv
 ${KT_ROOT}/rtl/kt_top.sv

@@ -19,23 +19,29 @@
 #define KT_REG_OCCUPANCY    0x020u
 #define KT_REG_INFLIGHT     0x024u
 
-/* Counters, 32 bits, wrapping */
+/* Counters, 64 bits, wrapping, as a low word at the offset below and a high
+ * word 4 above. Read the low word first, because that read latches the high
+ * word of the same count for the next high-word read. To preset or clear a
+ * counter, write the high word first, and the low-word write then stores
+ * both. One latch serves every counter, so keep each pair of accesses
+ * together. */
 #define KT_REG_RX_PKTS      0x100u
-#define KT_REG_RX_PORT(n)   (0x104u + 4u * (n)) /* n = 0 to 3 */
-#define KT_REG_RX_STALLS    0x114u
-#define KT_REG_NOT_KEYED    0x118u
-#define KT_REG_NO_L4        0x11Cu
-#define KT_REG_PARSE_ERR    0x120u
-#define KT_REG_LATE_KEEP    0x124u
-#define KT_REG_LEN_SAT      0x128u
-#define KT_REG_HITS         0x12Cu
-#define KT_REG_NEW_FLOWS    0x130u
-#define KT_REG_EVICTED      0x134u
-#define KT_REG_AGED         0x138u
-#define KT_REG_FLUSHED      0x13Cu
-#define KT_REG_ENT_LOW      0x140u
-#define KT_REG_VERDICTS     0x144u
-#define KT_REG_EXPORTS      0x148u
+#define KT_REG_RX_PORT(n)   (0x108u + 8u * (n)) /* n = 0 to 3 */
+#define KT_REG_RX_STALLS    0x128u
+#define KT_REG_NOT_KEYED    0x130u
+#define KT_REG_NO_L4        0x138u
+#define KT_REG_PARSE_ERR    0x140u
+#define KT_REG_LATE_KEEP    0x148u
+#define KT_REG_LEN_SAT      0x150u
+#define KT_REG_HITS         0x158u
+#define KT_REG_NEW_FLOWS    0x160u
+#define KT_REG_EVICTED      0x168u
+#define KT_REG_AGED         0x170u
+#define KT_REG_FLUSHED      0x178u
+#define KT_REG_ENT_LOW      0x180u
+#define KT_REG_VERDICTS     0x188u
+#define KT_REG_EXPORTS      0x190u
+#define KT_COUNTER_HIGH(offset) ((offset) + 4u)
 #define KT_COUNTERS         19u
 
 /* Shadow bank node window */

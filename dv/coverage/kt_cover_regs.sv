@@ -35,7 +35,7 @@ module kt_cover_regs (
   assign write = access_i && write_i;
 
   // PSLVERR CASES
-  `KT_COVER(err_unmapped, access_i && !mapped_i && addr_i[1:0] == '0 && addr_i != NodeEnd)
+  `KT_COVER(err_unmapped, access_i && slverr_i && !mapped_i && addr_i[1:0] == '0 && addr_i != NodeEnd)
   `KT_COVER(err_node_end, access_i && addr_i == NodeEnd)
   `KT_COVER(err_unaligned, access_i && addr_i[1:0] != '0)
   `KT_COVER(err_read_only, write && mapped_i && read_only_i)

@@ -82,6 +82,9 @@ void Model::reset(uint64_t cycle) {
   aged_ = 0;
   flushed_ = 0;
   last_scanner_export_cycle_ = 0;
+  counter_writes_.fill(CounterWrite{});
+  latch_ = 0;
+  latch_known_ = true;
 
   for (Entry &e : table_) e = Entry{};
   dither_ = kDitherSeed;

@@ -34,24 +34,28 @@ enum RegisterOffset : uint16_t {
   kRegStatus = 0x01C,
   kRegOccupancy = 0x020,
   kRegInflight = 0x024,
-  kRegRxPkts = 0x100,
-  kRegRxPort0 = 0x104,
-  kRegRxStalls = 0x114,
-  kRegNotKeyed = 0x118,
-  kRegNoL4 = 0x11C,
-  kRegParseErr = 0x120,
-  kRegLateKeep = 0x124,
-  kRegLenSat = 0x128,
-  kRegHits = 0x12C,
-  kRegNewFlows = 0x130,
-  kRegEvicted = 0x134,
-  kRegAged = 0x138,
-  kRegFlushed = 0x13C,
-  kRegEntLow = 0x140,
-  kRegVerdicts = 0x144,
-  kRegExports = 0x148,
+  kRegRxPkts = 0x100,  // counters: low word, high word 4 above
+  kRegRxPort0 = 0x108,
+  kRegRxStalls = 0x128,
+  kRegNotKeyed = 0x130,
+  kRegNoL4 = 0x138,
+  kRegParseErr = 0x140,
+  kRegLateKeep = 0x148,
+  kRegLenSat = 0x150,
+  kRegHits = 0x158,
+  kRegNewFlows = 0x160,
+  kRegEvicted = 0x168,
+  kRegAged = 0x170,
+  kRegFlushed = 0x178,
+  kRegEntLow = 0x180,
+  kRegVerdicts = 0x188,
+  kRegExports = 0x190,
   kRegNode = 0x400,
 };
+
+constexpr unsigned kCounters = 19;
+constexpr uint16_t kCounterStride = 8;
+constexpr uint16_t kCounterHigh = 4;
 
 constexpr uint32_t kIdValue = 0x4B540100;
 constexpr uint32_t kCtrlReset = 0x00000A80;
@@ -422,6 +426,8 @@ class Model {
   Tri init_done(uint64_t cycle) const;
   Range inflight(unsigned bank, uint64_t cycle) const;
   Range packet_counter(Counter counter, uint64_t cycle) const;
+  Range counter_events(unsigned index, uint64_t cycle, bool &open) const;
+  Range counter_value(unsigned index, uint64_t cycle, bool &open) const;
   ApbResult read_register(uint16_t addr, uint64_t cycle) const;
   void perform_write(const PendingWrite &write);
   uint32_t ctrl_word() const;
@@ -459,6 +465,18 @@ class Model {
   uint64_t aged_ = 0;
   uint64_t flushed_ = 0;
   uint64_t last_scanner_export_cycle_ = 0;
+
+  // A written count goes on from the written value by the events counted
+  // after the write, which is bounded by the event range at the write
+  struct CounterWrite {
+    bool active = false;
+    bool open = false;  // the latch or the event count at the write was unknown
+    uint64_t value = 0;
+    Range at_write;
+  };
+  std::array<CounterWrite, kCounters> counter_writes_{};
+  uint32_t latch_ = 0;  // high word of the last low-word read or high-word write
+  bool latch_known_ = true;
 
   // table
   std::array<Entry, kPairs> table_{};

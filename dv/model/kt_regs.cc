@@ -7,9 +7,13 @@ namespace kt {
 namespace {
 
 constexpr uint16_t kNodeEnd = kRegNode + 4 * kNodes;
-constexpr uint16_t kCounterEnd = kRegExports + 4;
+constexpr uint16_t kCounterEnd = kRegRxPkts + kCounterStride * kCounters;
 constexpr uint64_t kSweepCyclesMin = 2000;     // "about 2,050 cycles"
 constexpr uint64_t kFlushCyclesMin = kPairs;  // one pair per operation at most
+
+bool is_counter(uint16_t addr) { return addr >= kRegRxPkts && addr < kCounterEnd && (addr & 3) == 0; }
+unsigned counter_of(uint16_t addr) { return (addr - kRegRxPkts) / kCounterStride; }
+bool is_counter_high(uint16_t addr) { return is_counter(addr) && (addr & kCounterHigh); }
 
 }  // namespace
 
@@ -22,8 +26,7 @@ bool Model::addr_mapped(uint16_t addr) const {
 }
 
 bool Model::addr_read_only(uint16_t addr) const {
-  return addr == kRegId || addr == kRegStatus || addr == kRegOccupancy || addr == kRegInflight ||
-         (addr >= kRegRxPkts && addr < kCounterEnd);
+  return addr == kRegId || addr == kRegStatus || addr == kRegOccupancy || addr == kRegInflight;
 }
 
 uint32_t Model::ctrl_word() const {
@@ -105,16 +108,6 @@ ApbResult Model::read_register(uint16_t addr, uint64_t cycle) const {
     r.data = uint32_t(range.lo);
     r.data_mask = range.lo == range.hi ? 0xFFFFFFFF : 0;
   };
-  auto from_cycles = [&](const std::vector<uint64_t> &events, uint64_t base) {
-    Range range;
-    range.lo = range.hi = base;
-    for (auto it = events.rbegin(); it != events.rend(); ++it) {
-      if (*it >= cycle) continue;
-      range.add(*it + settle_cycles_ < cycle, true);
-    }
-    return range;
-  };
-
   constexpr unsigned kLevel7First = 127;
   if (addr >= kRegNode) {
     const unsigned index = (addr - kRegNode) / 4;
@@ -163,45 +156,88 @@ ApbResult Model::read_register(uint16_t addr, uint64_t cycle) const {
       r.data_mask = 0xFFFF0000 | (bank0.lo == bank0.hi ? 0xFF : 0) | (bank1.lo == bank1.hi ? 0xFF00 : 0);
       break;
     }
+    default:
+      break;
+  }
+  if (is_counter_high(addr)) {
+    r.data = latch_;
+    r.data_mask = latch_known_ ? 0xFFFFFFFF : 0;
+  } else if (is_counter(addr)) {
+    bool open = false;
+    from_range(counter_value(counter_of(addr), cycle, open));
+    if (open) r.data_mask = 0;
+  }
+  return r;
+}
+
+// Events since reset of counter index, and whether the specification leaves them open
+Model::Range Model::counter_events(unsigned index, uint64_t cycle, bool &open) const {
+  auto from_cycles = [&](const std::vector<uint64_t> &events) {
+    Range range;
+    for (auto it = events.rbegin(); it != events.rend(); ++it) {
+      if (*it >= cycle) continue;
+      range.add(*it + settle_cycles_ < cycle, true);
+    }
+    return range;
+  };
+  static const Counter packet_counters[kCounters] = {
+      kRx,      kPort0, kPort1,  kPort2,    kPort3,       kPacketCounters, kNotKeyed,
+      kNoL4,    kParseErr, kLateKeep, kLenSat, kHits,     kNewFlows,       kEvicted,
+      kPacketCounters, kPacketCounters, kEntLow, kVerdictsSent, kPacketCounters};
+  const uint16_t addr = uint16_t(kRegRxPkts + kCounterStride * index);
+  open = false;
+  Range range;
+  switch (addr) {
     case kRegRxStalls:
-      from_range(from_cycles(stall_cycles_, 0));
-      if (stalls_unplaced_) r.data_mask = 0;
+      range = from_cycles(stall_cycles_);
+      open = stalls_unplaced_ != 0;
       break;
     case kRegAged:
     case kRegFlushed:
-      r.data = uint32_t(addr == kRegAged ? aged_ : flushed_);
-      if (!scanner_quiet(cycle) || (last_scanner_export_cycle_ && last_scanner_export_cycle_ + settle_cycles_ >= cycle))
-        r.data_mask = 0;
+      range.lo = range.hi = addr == kRegAged ? aged_ : flushed_;
+      open = !scanner_quiet(cycle) ||
+             (last_scanner_export_cycle_ && last_scanner_export_cycle_ + settle_cycles_ >= cycle);
       break;
-    case kRegExports: {
-      Range range = from_cycles(export_cycles_, 0);
+    case kRegExports:
+      range = from_cycles(export_cycles_);
       range.hi += evictions_expected_.size();
       for (const Packet &p : packets_)
         if (p.first_cycle < cycle && !settled(p, cycle)) ++range.hi;
       if (!scanner_quiet(cycle)) ++range.hi;
-      from_range(range);
       break;
-    }
-    default: {
-      static const std::pair<uint16_t, Counter> map[] = {
-          {kRegRxPkts, kRx},           {kRegRxPort0, kPort0},       {kRegRxPort0 + 4, kPort1},
-          {kRegRxPort0 + 8, kPort2},   {kRegRxPort0 + 12, kPort3},  {kRegNotKeyed, kNotKeyed},
-          {kRegNoL4, kNoL4},           {kRegParseErr, kParseErr},   {kRegLateKeep, kLateKeep},
-          {kRegLenSat, kLenSat},       {kRegHits, kHits},           {kRegNewFlows, kNewFlows},
-          {kRegEvicted, kEvicted},     {kRegEntLow, kEntLow},       {kRegVerdicts, kVerdictsSent}};
-      for (const auto &entry : map)
-        if (entry.first == addr) from_range(packet_counter(entry.second, cycle));
+    default:
+      range = packet_counter(packet_counters[index], cycle);
       break;
-    }
   }
-  return r;
+  return range;
+}
+
+// The 64-bit count, from the events and the last write
+Model::Range Model::counter_value(unsigned index, uint64_t cycle, bool &open) const {
+  Range range = counter_events(index, cycle, open);
+  const CounterWrite &write = counter_writes_[index];
+  if (!write.active) return range;
+  const uint64_t lo = range.lo > write.at_write.hi ? range.lo - write.at_write.hi : 0;
+  const uint64_t hi = range.hi - write.at_write.lo;
+  range.lo = write.value + lo;
+  range.hi = write.value + hi;
+  open = open || write.open;
+  return range;
 }
 
 ApbResult Model::apb_read(uint16_t addr, uint64_t cycle) {
   see_cycle(cycle);
   if (pending_write_) error("apb_read() while an APB write waits for apb_resolve()");
   trim_packets();
-  return read_register(addr, cycle);
+  const ApbResult r = read_register(addr, cycle);
+  // A low-word read latches the high word of the same count
+  if (is_counter(addr) && !is_counter_high(addr)) {
+    bool open = false;
+    const Range range = counter_value(counter_of(addr), cycle, open);
+    latch_ = uint32_t(range.lo >> 32);
+    latch_known_ = !open && (range.lo >> 32) == (range.hi >> 32);
+  }
+  return r;
 }
 
 // WRITE
@@ -303,6 +339,18 @@ void Model::perform_write(const PendingWrite &write) {
       return;
     default:
       break;
+  }
+  if (is_counter_high(write.addr)) {
+    latch_ = data;
+    latch_known_ = true;
+  } else if (is_counter(write.addr)) {
+    CounterWrite &counter = counter_writes_[counter_of(write.addr)];
+    bool open = false;
+    const Range events = counter_events(counter_of(write.addr), write.cycle, open);
+    counter.active = true;
+    counter.open = open || !latch_known_;
+    counter.value = uint64_t(latch_) << 32 | data;
+    counter.at_write = events;
   }
   if (write.addr >= kRegNode && write.addr < kNodeEnd) {
     const unsigned shadow = active_bank_ ^ 1u;

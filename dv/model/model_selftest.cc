@@ -628,16 +628,17 @@ void test_registers() {
   check((status.data & 0x3E) == 0 && (status.data_mask & 0x3E) == 0x3E, "STATUS reset bits");
 
   // address map
-  for (uint16_t addr : {0x028, 0x0FC, 0x14C, 0x3FC, 0x7FC, 0x800, 0xFFC, 0x001, 0x402})
+  for (uint16_t addr : {0x028, 0x0FC, 0x198, 0x19C, 0x3FC, 0x7FC, 0x800, 0xFFC, 0x001, 0x402, 0x104 + 1})
     check(read(addr).slverr, "read of unmapped 0x" + std::to_string(addr) + " gets PSLVERR");
   check(!read(0x7F8).slverr, "node 254 is mapped");
   check(!read(kRegExports).slverr, "EXPORTS is mapped");
+  check(!read(kRegExports + kCounterHigh).slverr, "EXPORTS high word is mapped");
   check(!read(0x7F8).data_mask, "node never written reads undefined");
 
   // writes that get PSLVERR
   check(write(kRegId, 0).slverr, "write to ID");
   check(write(kRegStatus, 0).slverr, "write to STATUS");
-  check(write(kRegRxPkts, 0).slverr, "write to a counter");
+  check(write(kRegRxPkts, 0, 0x7).slverr, "counter write without all strobes");
   check(write(0x028, 0).slverr, "write to unmapped");
   check(write(kRegEntThr, 0x1234, 0x7).slverr, "write without all strobes");
   check(write(kRegCtrl, 0x0A8C).slverr, "CTRL ENT_M 3");
@@ -657,6 +658,18 @@ void test_registers() {
   check(!write(kRegTscale, 3).slverr, "TSCALE change while empty and idle");
   expect_equal(read(kRegTscale).data, 3, "TSCALE value");
   check(!write(kRegCmd, 0).slverr, "CMD 0 does nothing");
+
+  // counter words: a low-word read latches the high word, a low-word write
+  // stores the latch above the written word
+  check(!write(kRegHits + kCounterHigh, 0x00000007).slverr, "HITS high word write");
+  check(!write(kRegHits, 0xFFFFFFFE).slverr, "HITS low word write");
+  expect_equal(read(kRegHits + kCounterHigh).data, 7, "high word written reads from the latch");
+  expect_equal(read(kRegHits).data, 0xFFFFFFFE, "HITS low word after the preset");
+  expect_equal(read(kRegHits + kCounterHigh).data, 7, "HITS high word after the preset");
+  expect_equal(read(kRegRxPkts).data, 0, "RX_PKTS low word");
+  expect_equal(read(kRegHits + kCounterHigh).data, 0, "the latch follows the last low-word read");
+  check(!write(kRegHits + kCounterHigh, 0).slverr && !write(kRegHits, 0).slverr, "HITS cleared");
+  expect_equal(read(kRegHits).data, 0, "HITS low word cleared");
   check(!write(kRegCtrl, kCtrlReset).slverr, "CTRL back to reset");
   check(!write(kRegTscale, 0).slverr, "TSCALE back to 0");
 

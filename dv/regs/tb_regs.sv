@@ -19,10 +19,10 @@ module tb;
   localparam logic [11:0] CNT_BASE = 12'h100;
   localparam logic [11:0] NODE_BASE = 12'h400;
 
-  localparam int NumCnt = 19;  // RX_PKTS 0x100 to EXPORTS 0x148
+  localparam int NumCnt = 19;  // RX_PKTS 0x100 to EXPORTS 0x190, low word then high word
   localparam int Nodes = 255;
 
-  // Counter word offsets from 0x100
+  // Counter index, with its low word at 0x100 + 8 * index
   localparam int RX_PKTS = 0;
   localparam int RX_PORT0 = 1;
   localparam int RX_STALLS = 5;
@@ -129,7 +129,10 @@ module tb;
   logic        m_active;
   logic [ 1:0] m_valid;
   int          m_inflight       [     2];
-  logic [31:0] m_cnt            [NumCnt];
+  logic [63:0] m_cnt            [NumCnt];
+  logic [31:0] m_latch;  // high word of the last low-word read or high-word write
+  bit          pend_latch;
+  logic [31:0] pend_latch_value;
   kt_evt_t     m_evt_prev;  // counted one cycle after the event
   logic        m_busy_prev;  // the parser's busy flag counts from the next cycle
   logic        m_first_cycle;  // first cycle out of reset
@@ -160,7 +163,9 @@ module tb;
     m_valid        = 2'b00;
     m_inflight[0]  = 0;
     m_inflight[1]  = 0;
-    for (int c = 0; c < NumCnt; c++) m_cnt[c] = 32'h0;
+    for (int c = 0; c < NumCnt; c++) m_cnt[c] = 64'h0;
+    m_latch    = 32'h0;
+    pend_latch = 1'b0;
     m_evt_prev    = '0;
     m_busy_prev   = 1'b0;
     m_first_cycle = 1'b1;
@@ -184,7 +189,11 @@ module tb;
   endfunction
 
   function automatic bit is_cnt(input logic [11:0] a);
-    return (a >= CNT_BASE) && (int'(a) < int'(CNT_BASE) + 4 * NumCnt) && (a[1:0] == 0);
+    return (a >= CNT_BASE) && (int'(a) < int'(CNT_BASE) + 8 * NumCnt) && (a[1:0] == 0);
+  endfunction
+
+  function automatic bit is_cnt_high(input logic [11:0] a);
+    return is_cnt(a) && a[2];
   endfunction
 
   function automatic int node_of(input logic [11:0] a);
@@ -192,7 +201,15 @@ module tb;
   endfunction
 
   function automatic int cnt_of(input logic [11:0] a);
-    return int'(a[6:2]);
+    return int'(a[7:3]);
+  endfunction
+
+  function automatic logic [11:0] cnt_low(input int c);
+    return CNT_BASE + 12'(8 * c);
+  endfunction
+
+  function automatic logic [11:0] cnt_high(input int c);
+    return CNT_BASE + 12'(8 * c + 4);
   endfunction
 
   function automatic bit is_reg(input logic [11:0] a);
@@ -200,7 +217,7 @@ module tb;
   endfunction
 
   function automatic bit is_ro(input logic [11:0] a);
-    return (a == ID) || (a == STATUS) || (a == OCCUPANCY) || (a == INFLIGHT) || is_cnt(a);
+    return (a == ID) || (a == STATUS) || (a == OCCUPANCY) || (a == INFLIGHT);
   endfunction
 
   // PSLVERR rules of the register map
@@ -242,7 +259,8 @@ module tb;
   endfunction
 
   function automatic logic [31:0] exp_read(input logic [11:0] a);
-    if (is_cnt(a)) return m_cnt[cnt_of(a)];
+    if (is_cnt_high(a)) return m_latch;
+    if (is_cnt(a)) return m_cnt[cnt_of(a)][31:0];
     if (is_node(a)) return m_node[!m_active][node_of(a)];
     case (a)
       ID:           return 32'h4B54_0100;
@@ -259,7 +277,11 @@ module tb;
     endcase
   endfunction
 
+  // A low-word write stores the latch above the written word, after any
+  // increment of the same edge, so the write wins
   function automatic void model_write(input logic [11:0] a, input logic [31:0] d);
+    if (is_cnt_high(a)) m_latch = d;
+    else if (is_cnt(a)) m_cnt[cnt_of(a)] = {m_latch, d};
     if (is_node(a)) begin
       m_node[!m_active][node_of(a)]       = d & 32'h800F_FFFF;
       m_node_known[!m_active][node_of(a)] = 1'b1;
@@ -317,6 +339,10 @@ module tb;
         model_write(pend_addr, pend_data);
         pend_wr = 1'b0;
       end
+      if (pend_latch) begin
+        m_latch    = pend_latch_value;
+        pend_latch = 1'b0;
+      end
     end
   end
 
@@ -369,6 +395,10 @@ module tb;
       check(node_rbank === !m_active && node_ridx === 8'((a - NODE_BASE) >> 2), "node read port");
     end
     check(node_we === (wr && !e_err && is_node(a)), $sformatf("node_we for 0x%03h", a));
+    if (!wr && is_cnt(a) && !is_cnt_high(a)) begin
+      pend_latch       = 1'b1;
+      pend_latch_value = m_cnt[cnt_of(a)][63:32];
+    end
     if (node_we) begin
       check(node_bank === !m_active, "node write bank is the shadow bank");
       check(node_idx === 8'((a - NODE_BASE) >> 2), "node write index");
@@ -427,7 +457,10 @@ module tb;
     rd_is(STATUS, 32'h0000_0040);  // idle, sweep running, no bank valid
     rd_is(OCCUPANCY, 32'h0);
     rd_is(INFLIGHT, 32'h0);
-    for (int c = 0; c < NumCnt; c++) rd_is(CNT_BASE + 12'(4 * c), 32'h0);
+    for (int c = 0; c < NumCnt; c++) begin
+      rd_is(cnt_low(c), 32'h0);
+      rd_is(cnt_high(c), 32'h0);
+    end
     init_done = 1'b1;
     step();
     rd_is(STATUS, 32'h0000_0041);
@@ -565,8 +598,8 @@ module tb;
         12'h028,
         12'h02C,
         12'h0FC,
-        12'h14C,
-        12'h17C,
+        12'h198,
+        12'h19C,
         12'h1FC,
         12'h200,
         12'h3FC,
@@ -585,7 +618,7 @@ module tb;
     end
 
     // Read-only registers
-    read_only = '{ID, STATUS, OCCUPANCY, INFLIGHT, 12'h100, 12'h104, 12'h120, 12'h148};
+    read_only = '{ID, STATUS, OCCUPANCY, INFLIGHT};
     foreach (read_only[i]) wr_is(read_only[i], 32'hFFFF_FFFF, 1'b1);
     rd_is(ID, 32'h4B54_0100);
 
@@ -596,6 +629,8 @@ module tb;
     wr_is(CTRL, 32'h0000_0955, 1'b1, 4'h0);
     wr_is(ENT_THR, 32'h0000_5555, 1'b1, 4'h3);
     wr_is(AGE_TIMEOUT, 32'h0, 1'b1, 4'hE);
+    wr_is(cnt_low(HITS), 32'h0, 1'b1, 4'h7);
+    wr_is(cnt_high(EXPORTS), 32'h0, 1'b1, 4'h8);
     wr_is(TSCALE, 32'h3, 1'b1, 4'h1);
     flushes = flush_pulses;
     wr_is(CMD, FLUSH, 1'b1, 4'h1);
@@ -880,18 +915,20 @@ module tb;
         default:   ;
       endcase
       pulse_evt(e, c);
-      rd_is(CNT_BASE + 12'(4 * c), 32'(c));
+      rd_is(cnt_low(c), 32'(c));
+      rd_is(cnt_high(c), 32'h0);
     end
     for (int p = 0; p < 4; p++) packets(p + 1, 2'(p));
-    rd_is(CNT_BASE + 12'h000, 32'd10);
-    for (int p = 0; p < 4; p++) rd_is(CNT_BASE + 12'(4 * (RX_PORT0 + p)), 32'(p + 1));
+    rd_is(cnt_low(RX_PKTS), 32'd10);
+    for (int p = 0; p < 4; p++) rd_is(cnt_low(RX_PORT0 + p), 32'(p + 1));
     tree_out(cfg.bank, 10);
 
-    // Read in the cycle of an increment returns the old count
+    // A low-word read in the cycle of an increment returns the old count,
+    // and the latch takes the high word of that same count
     e      = '0;
     e.hit  = 1'b1;
     evt    = e;
-    paddr  = CNT_BASE + 12'(4 * HITS);
+    paddr  = cnt_low(HITS);
     pwrite = 1'b0;
     pstrb  = 4'h0;
     psel   = 1'b1;
@@ -899,21 +936,59 @@ module tb;
     penable = 1'b1;
     #7;
     check(prdata === 32'd11, $sformatf("HITS read during increment 0x%08h, stated 11", prdata));
+    pend_latch       = 1'b1;
+    pend_latch_value = m_cnt[HITS][63:32];
     step();
     psel    = 1'b0;
     penable = 1'b0;
     evt     = '0;
-    rd_is(CNT_BASE + 12'(4 * HITS), 32'd13);
+    rd_is(cnt_high(HITS), 32'd0);
+    rd_is(cnt_low(HITS), 32'd13);
 
-    // Wrap at 2^32. The count is preset through the hierarchy, because
-    // counting there takes 2^32 cycles.
-    u_dut.cnt_q[HITS] = 32'hFFFF_FFFE;
-    m_cnt[HITS]       = 32'hFFFF_FFFE;
-    rd_is(CNT_BASE + 12'(4 * HITS), 32'hFFFF_FFFE);
+    // An increment carries into the high word between the two reads of one
+    // count, and the high word read is the one latched with the low word
     e     = '0;
     e.hit = 1'b1;
+    wr_is(cnt_high(HITS), 32'h0000_0000, 1'b0);
+    wr_is(cnt_low(HITS), 32'hFFFF_FFFF, 1'b0);
+    rd_is(cnt_low(HITS), 32'hFFFF_FFFF);
+    pulse_evt(e, 1);
+    step(2);
+    rd_is(cnt_high(HITS), 32'h0000_0000);
+    rd_is(cnt_low(HITS), 32'h0000_0000);
+    rd_is(cnt_high(HITS), 32'h0000_0001);
+
+    // Preset near 2^64 and wrapped by traffic
+    e         = '0;
+    e.vrd_out = 1'b1;
+    wr_is(cnt_high(VERDICTS), 32'hFFFF_FFFF, 1'b0);
+    wr_is(cnt_low(VERDICTS), 32'hFFFF_FFFE, 1'b0);
+    rd_is(cnt_low(VERDICTS), 32'hFFFF_FFFE);
+    rd_is(cnt_high(VERDICTS), 32'hFFFF_FFFF);
     pulse_evt(e, 3);
-    rd_is(CNT_BASE + 12'(4 * HITS), 32'd1);
+    rd_is(cnt_low(VERDICTS), 32'h0000_0001);
+    rd_is(cnt_high(VERDICTS), 32'h0000_0000);
+
+    // A low-word write in the cycle of an increment wins, and that
+    // increment is lost
+    e     = '0;
+    e.hit = 1'b1;
+    wr_is(cnt_high(HITS), 32'h0000_0012, 1'b0);
+    fork
+      wr_is(cnt_low(HITS), 32'h0000_0100, 1'b0);
+      pulse_evt(e, 1);  // in the setup phase, counted at the end of the access
+    join
+    rd_is(cnt_low(HITS), 32'h0000_0100);
+    rd_is(cnt_high(HITS), 32'h0000_0012);
+
+    // A high-word write in the cycle of an increment loads the latch only
+    fork
+      wr_is(cnt_high(HITS), 32'h0000_0077, 1'b0);
+      pulse_evt(e, 1);
+    join
+    rd_is(cnt_high(HITS), 32'h0000_0077);
+    rd_is(cnt_low(HITS), 32'h0000_0101);
+    rd_is(cnt_high(HITS), 32'h0000_0012);
   endtask
 
   // Random events and tree exits against random reads, writes and commits
@@ -959,7 +1034,7 @@ module tb;
           0, 5
       ))
         0:       a = 12'(4 * $urandom_range(0, 9));
-        1, 2:    a = CNT_BASE + 12'(4 * $urandom_range(0, NumCnt - 1));
+        1, 2:    a = CNT_BASE + 12'(4 * $urandom_range(0, 2 * NumCnt - 1));
         3:       a = NODE_BASE + 12'(4 * $urandom_range(0, Nodes));
         4:       a = CMD;
         default: a = 12'($urandom);

@@ -1,6 +1,7 @@
 # Register file unit test, in the simulator and in Verilator.
 REGS_DIR := $(ROOT)/dv/regs
-REGS_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_regs.sv $(REGS_DIR)/tb_regs.sv
+REGS_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_apb_completer.sv $(ROOT)/rtl/kt_regs.sv \
+  $(REGS_DIR)/tb_regs.sv
 REGS_OPTS := --timescale 1ns/100ps +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common
 
 .PHONY: test-regs test-regs-vl

@@ -31,24 +31,27 @@ enum Register : uint16_t {
   kStatus = 0x01C,
   kOccupancy = 0x020,
   kInflight = 0x024,
-  kRxPkts = 0x100,
-  kRxPort0 = 0x104,
-  kRxStalls = 0x114,
-  kNotKeyed = 0x118,
-  kNoL4 = 0x11C,
-  kParseErr = 0x120,
-  kLateKeep = 0x124,
-  kLenSat = 0x128,
-  kHits = 0x12C,
-  kNewFlows = 0x130,
-  kEvicted = 0x134,
-  kAged = 0x138,
-  kFlushed = 0x13C,
-  kEntLow = 0x140,
-  kVerdicts = 0x144,
-  kExports = 0x148,
+  kRxPkts = 0x100,  // counters: low word, high word 4 above
+  kRxPort0 = 0x108,
+  kRxStalls = 0x128,
+  kNotKeyed = 0x130,
+  kNoL4 = 0x138,
+  kParseErr = 0x140,
+  kLateKeep = 0x148,
+  kLenSat = 0x150,
+  kHits = 0x158,
+  kNewFlows = 0x160,
+  kEvicted = 0x168,
+  kAged = 0x170,
+  kFlushed = 0x178,
+  kEntLow = 0x180,
+  kVerdicts = 0x188,
+  kExports = 0x190,
   kNode = 0x400,
 };
+
+constexpr uint16_t kCounterStride = 8;
+constexpr uint16_t kCounterHigh = 4;
 
 enum StatusBit : uint32_t {
   kInitDone = 1u << 0,

@@ -57,7 +57,10 @@ void expect_classes(Env &env, const std::vector<Frame> &frames, size_t first,
 }
 
 void read_all_counters(Env &env) {
-  for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + 4)) env.read(addr);
+  for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + kCounterStride)) {
+    env.read(addr);
+    env.read(uint16_t(addr + kCounterHigh));
+  }
   env.read(kOccupancy);
   env.read(kInflight);
   env.read(kStatus);

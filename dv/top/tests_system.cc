@@ -254,8 +254,8 @@ TB_TEST(registers, regs_reset_values) {
     env.expect(env.read(kCmd) == 0, "CMD reads 0");
     env.expect(env.read(kOccupancy) == 0, "OCCUPANCY reset value");
     env.expect(env.read(kInflight) == 0, "INFLIGHT reset value");
-    for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + 4))
-      env.expect(env.read(addr) == 0, "counter 0x%03x reset value", addr);
+    for (uint16_t addr = kRxPkts; addr <= kExports + kCounterHigh; addr = uint16_t(addr + 4))
+      env.expect(env.read(addr) == 0, "counter word 0x%03x reset value", addr);
     const uint32_t status = env.status();
     const uint32_t known = kInitDone | kFlushBusy | kBank0Valid | kBank1Valid | kShadowBusy;
     env.expect((status & known) == (pass ? kInitDone : 0u), "STATUS 0x%08x %s the sweep", status,
@@ -275,7 +275,7 @@ TB_TEST(registers, regs_pslverr) {
   env.wait_sweep();
 
   // Unmapped addresses
-  std::vector<uint16_t> unmapped = {0x028, 0x02C, 0x040, 0x0FC, 0x14C, 0x150, 0x200, 0x3FC, 0x7FC, 0x800, 0x900, 0xFFC};
+  std::vector<uint16_t> unmapped = {0x028, 0x02C, 0x040, 0x0FC, 0x198, 0x19C, 0x200, 0x3FC, 0x7FC, 0x800, 0x900, 0xFFC};
   for (uint16_t addr : unmapped) {
     env.expect(env.read_full(addr).slverr, "read of unmapped 0x%03x must get PSLVERR", addr);
     env.expect(env.write(addr, 0x12345678), "write to unmapped 0x%03x must get PSLVERR", addr);
@@ -284,7 +284,6 @@ TB_TEST(registers, regs_pslverr) {
 
   // Read-only registers
   std::vector<uint16_t> read_only = {kId, kStatus, kOccupancy, kInflight};
-  for (uint16_t addr = kRxPkts; addr <= kExports; addr = uint16_t(addr + 4)) read_only.push_back(addr);
   for (uint16_t addr : read_only) {
     const uint32_t before = env.read(addr);
     env.expect(env.write(addr, ~before), "write to read-only 0x%03x must get PSLVERR", addr);
@@ -297,6 +296,7 @@ TB_TEST(registers, regs_pslverr) {
     env.expect(env.write(kAgeTimeout, 7, strb), "AGE_TIMEOUT write with strobes %x must get PSLVERR", strb);
     env.expect(env.write(uint16_t(kNode + 8), leaf_word(1, 1), strb), "node write with strobes %x must get PSLVERR",
                strb);
+    env.expect(env.write(kHits, 1, strb), "counter write with strobes %x must get PSLVERR", strb);
   }
   env.expect(env.read(kCtrl) == 0xA80 && env.read(kAgeTimeout) == 0xFFFFFFFFu, "refused writes changed a register");
 
@@ -509,6 +509,48 @@ TB_TEST(registers, regs_same_cycle) {
   read_all_counters(env);
 }
 
+// Counters preset near 2^32 and 2^64 and carried or wrapped by traffic,
+// read in pairs while it runs
+TB_TEST(registers, regs_counter_preset) {
+  env.set_watchdog(1000000);
+  start(env);
+  struct Preset {
+    uint16_t addr;
+    uint64_t value;
+  };
+  const Preset presets[] = {{kRxPkts, 0xFFFFFFFFFFFFFFF0ull}, {kVerdicts, 0x00000000FFFFFFF8ull},
+                            {kHits, 0x00000002FFFFFFFFull}};
+  for (const Preset &preset : presets) {
+    env.expect(!env.write(uint16_t(preset.addr + kCounterHigh), uint32_t(preset.value >> 32)),
+               "high word write to 0x%03x refused", preset.addr);
+    env.expect(!env.write(preset.addr, uint32_t(preset.value)), "low word write to 0x%03x refused", preset.addr);
+    env.expect(env.read(preset.addr) == uint32_t(preset.value), "low word 0x%03x after the preset", preset.addr);
+    env.expect(env.read(uint16_t(preset.addr + kCounterHigh)) == uint32_t(preset.value >> 32),
+               "high word 0x%03x after the preset", preset.addr);
+  }
+
+  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 100);
+  env.set_pacing(Pacing::random_gaps, 1.0);
+  env.send(frames);
+  while (!env.source_idle()) {
+    read_all_counters(env);
+    env.step(20);
+  }
+  env.drain();
+  read_all_counters(env);
+
+  const uint64_t packets = env.packets_accepted();
+  const uint64_t verdicts = env.verdicts_seen();
+  const uint64_t rx = presets[0].value + packets;
+  const uint64_t sent = presets[1].value + verdicts;
+  env.expect(packets == frames.size() && verdicts == frames.size(), "%llu packets and %llu verdicts",
+             (unsigned long long)packets, (unsigned long long)verdicts);
+  env.expect(env.read(kRxPkts) == uint32_t(rx) && env.read(kRxPkts + kCounterHigh) == uint32_t(rx >> 32),
+             "RX_PKTS did not wrap to %llu", (unsigned long long)rx);
+  env.expect(env.read(kVerdicts) == uint32_t(sent) && env.read(kVerdicts + kCounterHigh) == uint32_t(sent >> 32),
+             "VERDICTS did not carry to 0x%016llx", (unsigned long long)sent);
+}
+
 TB_TEST(registers, regs_counters) {
   env.set_watchdog(1000000);
   start(env, kt::kCtrlReset | 1u);
@@ -540,7 +582,7 @@ TB_TEST(registers, regs_counters) {
   env.expect(env.read(kRxStalls) == env.stalls_since_reset(), "RX_STALLS %u, %llu stall cycles driven",
              env.read(kRxStalls), (unsigned long long)env.stalls_since_reset());
   uint64_t ports = 0;
-  for (unsigned port = 0; port < 4; ++port) ports += env.read(uint16_t(kRxPort0 + 4 * port));
+  for (unsigned port = 0; port < 4; ++port) ports += env.read(uint16_t(kRxPort0 + kCounterStride * port));
   env.expect(ports == env.packets_accepted(), "RX_PORT0..3 sum to %llu", (unsigned long long)ports);
   check_flow_lives(env);
 }
