@@ -302,33 +302,35 @@ Offset    Name                Access  Reset        Description
 0x040     CLASS[0..15]        RW      0x00000000   class-map entry c at 0x040 + 4c
 0x080     PROF_T[0..15]       RW      0x00000000   byte time of profile p at 0x080 + 8p
 0x084     PROF_TOL[0..15]     RW      0x00000000   tolerance of profile p at 0x084 + 8p
-0x100     PKTS_GREEN          RO      0            green packets
-0x104     PKTS_YELLOW         RO      0            yellow packets
-0x108     PKTS_RED            RO      0            red packets
-0x10C     BYTES_GREEN         RO      0            frame bytes L of green packets
-0x110     BYTES_YELLOW        RO      0            of yellow packets
-0x114     BYTES_RED           RO      0            of red packets
-0x118     DROP_RED            RO      0            packets dropped as red
-0x11C     DROP_PACE           RO      0            packets dropped for pace overflow
-0x120     SHARED              RO      0            packets metered on a shared pair
-0x124     UNMETERED           RO      0            packets of classes without meters
-0x128     NOT_KEYED           RO      0            frames the engine did not key
-0x12C     IN_STALLS           RO      0            cycles with ``s_vrd`` or ``s_pkt``
+0x100     PKTS_GREEN          RW      0            green packets
+0x108     PKTS_YELLOW         RW      0            yellow packets
+0x110     PKTS_RED            RW      0            red packets
+0x118     BYTES_GREEN         RW      0            frame bytes L of green packets
+0x120     BYTES_YELLOW        RW      0            of yellow packets
+0x128     BYTES_RED           RW      0            of red packets
+0x130     DROP_RED            RW      0            packets dropped as red
+0x138     DROP_PACE           RW      0            packets dropped for pace overflow
+0x140     SHARED              RW      0            packets metered on a shared pair
+0x148     UNMETERED           RW      0            packets of classes without meters
+0x150     NOT_KEYED           RW      0            frames the engine did not key
+0x158     IN_STALLS           RW      0            cycles with ``s_vrd`` or ``s_pkt``
                                                    valid and not ready after the sweep
-0x130     SCRUB_INV           RO      0            contexts invalidated by scrubbing
-0x134     TIME_STEPS          RO      0            time steps detected
-0x138     LEN_SAT             RO      0            saturated frame lengths
-0x13C     PVD_OUT             RO      0            extended verdicts sent
+0x160     SCRUB_INV           RW      0            contexts invalidated by scrubbing
+0x168     TIME_STEPS          RW      0            time steps detected
+0x170     LEN_SAT             RW      0            saturated frame lengths
+0x178     PVD_OUT             RW      0            extended verdicts sent
 ========  ==================  ======  ===========  ===================================
 
-Counters are 32 bits wide and wrap. ``PKTS_*``, ``BYTES_*`` and ``PVD_OUT``
+The counters from 0x100 are 64 bits wide, wrap, and have their low word at
+the offset in the table and their high word at the offset plus 4. They are
+read and written through the engine's own high-word latch, by the rules of
+Counters. ``PKTS_*``, ``BYTES_*`` and ``PVD_OUT``
 count at the transfer on ``m_pvd``, by colour whether dropped or not (an
 unmetered packet is green). The other packet counters count when the packet is
 metered. ``IN_STALLS`` counts every such cycle once INIT_DONE is high, also
 while a time step is handled and while a verdict waits for its frame's last
 beat. Counters count an event at most
-four cycles after it happens, and return the old count to a read in the same
-cycle as an increment. Byte counters add the saturated length L.
+four cycles after it happens. Byte counters add the saturated length L.
 
 =======  ==========  ===============================================
 Bits     Field       CLASS[c]
@@ -392,7 +394,8 @@ scrub visit and a packet of the same context    no outcome changes (Scrubbing)
 time step with packets queued                   queued packets are metered
                                                 before the table is cleared
 verdict before its frame's last beat            the verdict waits on ``s_vrd``
-counter read and increment in the same cycle    the read returns the old count
+counter words and increments                    as in Requests that meet, with
+                                                the engine's own latch
 ==============================================  ===============================
 
 Engine reset

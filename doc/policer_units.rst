@@ -19,7 +19,8 @@ kt_pol_pipe      issue on the 3-cycle grid, lookup, bypass, metering, shared
 kt_pol_table     4 ways x 4,096 sets on 24 macros of 2,048 x 39 through
                  ``kt_ram_sp``
 kt_pol_out       extended-verdict queue with issue credits
-kt_pol_regs      APB4 completer, class map, profiles, counters, status
+kt_pol_regs      register map on ``kt_apb_completer``, class map, profiles,
+                 counter events, status
 ===============  ==============================================================
 
 Join to rate and pipe

@@ -14,6 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/kt_ram_sp.sv" -match "*rdata_pad*"
 // kt_top keys on the 11-bit set inside meta_o and leaves the parser's
 // full-width set open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*meta_set_o*"
-// Reads of the register file have no side effects, so the completer's read
+// Reads of these register files have no side effects, so the completer's read
 // strobe is left open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_regs.sv" -match "*rd_en_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_regs.sv" -match "*rd_en_o*"

@@ -45,8 +45,7 @@ module kt_pol_regs
 
   localparam logic [5:0] ClassPage = 6'h01;  // 0x040 to 0x07C
   localparam logic [4:0] ProfPage = 5'h01;  // 0x080 to 0x0FC
-  localparam logic [5:0] CntPage = 6'h04;  // 0x100 to 0x13C
-  localparam logic [3:0] StrbAll = 4'hF;
+  localparam logic [AddrW-1:0] CntBase = 12'h100;  // 0x100 to 0x17C
 
   // CTRL and STATUS bits
   localparam int unsigned CtrlPortModeBit = 0;
@@ -66,7 +65,7 @@ module kt_pol_regs
   localparam int unsigned ProfManLsb = 0;
   localparam int unsigned ProfExpLsb = 16;
 
-  // Counter index is the word offset from 0x100
+  // Counter c has its low word at 0x100 + 8c and its high word 4 above
   localparam int unsigned CntPktsGreen = 0;
   localparam int unsigned CntBytesGreen = 3;
   localparam int unsigned CntDropRed = 6;
@@ -80,9 +79,10 @@ module kt_pol_regs
   localparam int unsigned CntLenSat = 14;
   localparam int unsigned CntPvdOut = 15;
   localparam int unsigned NumCounters = 16;
-  localparam int unsigned CntIdxW = $clog2(NumCounters);
-  localparam int unsigned CntW = 32;
+  localparam int unsigned CntAddW = KP_LEN_W;
   localparam int unsigned Colours = 3;
+
+  typedef logic [NumCounters-1:0][CntAddW-1:0] cnt_add_t;
 
   // Profile range: 16383 * MAN * 2^EXP + TOL * 2^24 must stay below 2^56
   localparam int unsigned SpanW = KP_LEN_W + KP_MAN_W;  // 16383 * MAN
@@ -95,8 +95,6 @@ module kt_pol_regs
   // ---------------------------------------------------------------------------
   logic                              access;
   logic                              wr_en;
-  logic                              rd_en;
-  logic                              err;
 
   logic                              sel_id;
   logic                              sel_ctrl;
@@ -105,12 +103,10 @@ module kt_pol_regs
   logic                              sel_class;
   logic                              sel_prof_t;
   logic                              sel_prof_tol;
-  logic                              sel_cnt;
   logic                              mapped;
   logic                              read_only;
   logic            [ KT_CLASS_W-1:0] class_idx;
   logic            [  KP_PROF_W-1:0] prof_idx;
-  logic            [    CntIdxW-1:0] cnt_idx;
 
   logic                              port_mode_q;
   logic                              key_v6_q;
@@ -151,26 +147,46 @@ module kt_pol_regs
   logic            [   KP_TOL_W-1:0] max_tol_q;
 
   kp_evt_t                           evt_q;
-  logic            [       CntW-1:0] cnt_add          [  NumCounters];
-  logic            [       CntW-1:0] cnt_q            [  NumCounters];
-  logic            [       CntW-1:0] cnt_rdata;
+  cnt_add_t                          cnt_add;
 
   logic            [      DataW-1:0] rdata;
-  logic                              unused_prot;
 
   // ---------------------------------------------------------------------------
   // APB ACCESS
   // ---------------------------------------------------------------------------
-  // The internal reset gates pready_o, so an access that starts in reset is
-  // held until the register file leaves it.
-  assign pready_o = rst_ni;
-  assign access = psel_i && penable_i && pready_o;
-  assign unused_prot = ^pprot_i;
+  kt_apb_completer #(
+      .NumCounters(NumCounters),
+      .CntAddW    (CntAddW),
+      .CntBase    (CntBase),
+      .HoldMax    (0)
+  ) u_apb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .paddr_i     (paddr_i),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pready_o    (pready_o),
+    .pslverr_o   (pslverr_o),
+    .hold_i      (1'b0),
+    .mapped_i    (mapped),
+    .read_only_i (read_only),
+    .write_only_i(1'b0),
+    .refuse_i    (pwrite_i && sel_prof_tol && range_err),
+    .rdata_i     (rdata),
+    .access_o    (access),
+    .wr_en_o     (wr_en),
+    .rd_en_o     (),
+    .cnt_add_i   (cnt_add)
+  );
 
   // ADDRESS DECODE
   assign class_idx = paddr_i[KT_CLASS_W+1:2];
-  assign prof_idx = paddr_i[KP_PROF_W+2:3];
-  assign cnt_idx = paddr_i[CntIdxW+1:2];
+  assign prof_idx  = paddr_i[KP_PROF_W+2:3];
 
   always_comb begin
     sel_id = (paddr_i == AddrId);
@@ -180,11 +196,10 @@ module kt_pol_regs
     sel_class = (paddr_i[11:6] == ClassPage) && (paddr_i[1:0] == 2'b00);
     sel_prof_t = (paddr_i[11:7] == ProfPage) && (paddr_i[2:0] == 3'b000);
     sel_prof_tol = (paddr_i[11:7] == ProfPage) && (paddr_i[2:0] == 3'b100);
-    sel_cnt = (paddr_i[11:6] == CntPage) && (paddr_i[1:0] == 2'b00);
 
     mapped = sel_id || sel_ctrl || sel_status || sel_max_tol || sel_class || sel_prof_t
-        || sel_prof_tol || sel_cnt;
-    read_only = sel_id || sel_status || sel_max_tol || sel_cnt;
+        || sel_prof_tol;
+    read_only = sel_id || sel_status || sel_max_tol;
   end
 
   // WRITE CHECKS
@@ -198,14 +213,7 @@ module kt_pol_regs
   assign range_err = room_hit ? (over_new_q || (wr_tol > room_new_q))
                               : (over_q[prof_idx] || (wr_tol > room_q[prof_idx]));
 
-  always_comb begin
-    err = !mapped || (pwrite_i && (read_only || (pstrb_i != StrbAll) || (sel_prof_tol && range_err)));
-  end
-
-  assign wr_en     = access && pwrite_i && !err;
-  assign rd_en     = access && !pwrite_i;
-  assign pslverr_o = access && err;
-  assign commit    = wr_en && sel_prof_tol;
+  assign commit = wr_en && sel_prof_tol;
 
   // ---------------------------------------------------------------------------
   // MODE AND CLASS MAP
@@ -399,47 +407,29 @@ module kt_pol_regs
   end
 
   always_comb begin
-    for (int c = 0; c < NumCounters; c++) begin
-      cnt_add[c] = '0;
-    end
+    cnt_add = '0;
     for (int k = 0; k < Colours; k++) begin
       if (evt_q.pvd_out && (evt_q.colour == kp_colour_e'(k))) begin
-        cnt_add[CntPktsGreen+k]  = CntW'(1);
-        cnt_add[CntBytesGreen+k] = CntW'(evt_q.len);
+        cnt_add[CntPktsGreen+k]  = CntAddW'(1);
+        cnt_add[CntBytesGreen+k] = evt_q.len;
       end
     end
-    cnt_add[CntDropRed]   = CntW'(evt_q.drop_red);
-    cnt_add[CntDropPace]  = CntW'(evt_q.drop_pace);
-    cnt_add[CntShared]    = CntW'(evt_q.shared);
-    cnt_add[CntUnmetered] = CntW'(evt_q.unmetered);
-    cnt_add[CntNotKeyed]  = CntW'(evt_q.not_keyed);
-    cnt_add[CntInStalls]  = CntW'(evt_q.in_stall);
+    cnt_add[CntDropRed]   = CntAddW'(evt_q.drop_red);
+    cnt_add[CntDropPace]  = CntAddW'(evt_q.drop_pace);
+    cnt_add[CntShared]    = CntAddW'(evt_q.shared);
+    cnt_add[CntUnmetered] = CntAddW'(evt_q.unmetered);
+    cnt_add[CntNotKeyed]  = CntAddW'(evt_q.not_keyed);
+    cnt_add[CntInStalls]  = CntAddW'(evt_q.in_stall);
     // One flag for the way and one for the shared pair, so a visit can add two
-    cnt_add[CntScrubInv]  = CntW'(evt_q.scrub_inv[0]) + CntW'(evt_q.scrub_inv[1]);
-    cnt_add[CntTimeSteps] = CntW'(evt_q.time_step);
-    cnt_add[CntLenSat]    = CntW'(evt_q.len_sat);
-    cnt_add[CntPvdOut]    = CntW'(evt_q.pvd_out);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumCounters; c++) begin
-        cnt_q[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NumCounters; c++) begin
-        if (cnt_add[c] != '0) begin
-          cnt_q[c] <= cnt_q[c] + cnt_add[c];
-        end
-      end
-    end
+    cnt_add[CntScrubInv]  = CntAddW'(evt_q.scrub_inv[0]) + CntAddW'(evt_q.scrub_inv[1]);
+    cnt_add[CntTimeSteps] = CntAddW'(evt_q.time_step);
+    cnt_add[CntLenSat]    = CntAddW'(evt_q.len_sat);
+    cnt_add[CntPvdOut]    = CntAddW'(evt_q.pvd_out);
   end
 
   // ---------------------------------------------------------------------------
   // READ DATA
   // ---------------------------------------------------------------------------
-  assign cnt_rdata = cnt_q[cnt_idx];
-
   always_comb begin
     rdata = '0;
     if (sel_id) begin
@@ -471,25 +461,11 @@ module kt_pol_regs
     if (sel_prof_tol) begin
       rdata[KP_TOL_W-1:0] = prof_q[prof_idx].tol;
     end
-    if (sel_cnt) begin
-      rdata = cnt_rdata;
-    end
   end
-
-  assign prdata_o = rd_en ? rdata : '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // APB protocol seen from the completer. An access held in reset continues
-  // into the first cycle out of reset without a new setup phase.
-  `KT_ASSERT(apb_enable_order, psel_i && penable_i |-> $past(psel_i && (!penable_i || !pready_o)))
-  `KT_ASSERT(apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
-  `KT_ASSERT(apb_addr_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
-  `KT_ASSERT(apb_data_stable, psel_i && penable_i |-> $stable(pwdata_i) && $stable(pstrb_i))
-  `KT_ASSERT_KNOWN(apb_ctrl_known, {psel_i, penable_i})
-  `KT_ASSERT(apb_resp_known, access |-> !$isunknown({pslverr_o, pwrite_i, paddr_i}))
-
   // The room of a shadow is settled before any PROF_TOL access can read it
   `KT_ASSERT_ALWAYS(room_ready, !(span_valid_q && access && sel_prof_tol))
 
@@ -501,6 +477,5 @@ module kt_pol_regs
 
   `KT_COVER(prof_tol_refused, access && pwrite_i && sel_prof_tol && range_err)
   `KT_COVER(prof_tol_over, access && pwrite_i && sel_prof_tol && over_q[prof_idx])
-  `KT_COVER(counter_read_on_increment, rd_en && sel_cnt && (cnt_add[cnt_idx] != '0))
 
 endmodule

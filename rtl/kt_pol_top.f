@@ -15,5 +15,6 @@ ${KT_ROOT}/rtl/kt_pol_table.sv
 ${KT_ROOT}/rtl/kt_pol_meter.sv
 ${KT_ROOT}/rtl/kt_pol_pipe.sv
 ${KT_ROOT}/rtl/kt_pol_out.sv
+${KT_ROOT}/rtl/kt_apb_completer.sv
 ${KT_ROOT}/rtl/kt_pol_regs.sv
 ${KT_ROOT}/rtl/kt_pol_top.sv

@@ -18,23 +18,29 @@
 #define KP_CLASSES          16u
 #define KP_PROFILES         16u
 
-/* Counters, 32 bits, wrapping */
+/* Counters, 64 bits, wrapping, as a low word at the offset below and a high
+ * word 4 above. Read the low word first, because that read latches the high
+ * word of the same count for the next high-word read. To preset or clear a
+ * counter, write the high word first, and the low-word write then stores
+ * both. One latch serves every counter, so keep each pair of accesses
+ * together. */
 #define KP_REG_PKTS_GREEN   0x100u
-#define KP_REG_PKTS_YELLOW  0x104u
-#define KP_REG_PKTS_RED     0x108u
-#define KP_REG_BYTES_GREEN  0x10Cu
-#define KP_REG_BYTES_YELLOW 0x110u
-#define KP_REG_BYTES_RED    0x114u
-#define KP_REG_DROP_RED     0x118u
-#define KP_REG_DROP_PACE    0x11Cu
-#define KP_REG_SHARED       0x120u
-#define KP_REG_UNMETERED    0x124u
-#define KP_REG_NOT_KEYED    0x128u
-#define KP_REG_IN_STALLS    0x12Cu
-#define KP_REG_SCRUB_INV    0x130u
-#define KP_REG_TIME_STEPS   0x134u
-#define KP_REG_LEN_SAT      0x138u
-#define KP_REG_PVD_OUT      0x13Cu
+#define KP_REG_PKTS_YELLOW  0x108u
+#define KP_REG_PKTS_RED     0x110u
+#define KP_REG_BYTES_GREEN  0x118u
+#define KP_REG_BYTES_YELLOW 0x120u
+#define KP_REG_BYTES_RED    0x128u
+#define KP_REG_DROP_RED     0x130u
+#define KP_REG_DROP_PACE    0x138u
+#define KP_REG_SHARED       0x140u
+#define KP_REG_UNMETERED    0x148u
+#define KP_REG_NOT_KEYED    0x150u
+#define KP_REG_IN_STALLS    0x158u
+#define KP_REG_SCRUB_INV    0x160u
+#define KP_REG_TIME_STEPS   0x168u
+#define KP_REG_LEN_SAT      0x170u
+#define KP_REG_PVD_OUT      0x178u
+#define KP_COUNTER_HIGH(offset) ((offset) + 4u)
 #define KP_COUNTERS         16u
 
 /* RESET VALUES */

@@ -19,7 +19,7 @@ module kt_cover_pol_regs (
 
   assign write = access_i && write_i;
 
-  `KT_COVER(err_unmapped, access_i && !mapped_i && addr_low_i == '0)
+  `KT_COVER(err_unmapped, access_i && slverr_i && !mapped_i && addr_low_i == '0)
   `KT_COVER(err_unaligned, access_i && addr_low_i != '0)
   `KT_COVER(err_read_only, write && mapped_i && read_only_i)
   `KT_COVER(err_strobes, write && mapped_i && !read_only_i && strb_i != 4'hF)

@@ -134,6 +134,10 @@ void Engine::reset() {
   table_.assign(kSets * kWays, Context{});
   shared_ = {};
   counters_ = {};
+  counter_base_ = {};
+  counter_open_ = {};
+  latch_ = 0;
+  latch_known_ = true;
   contexts_started_ = 0;
   context_writes_ = 0;
 }
@@ -342,11 +346,11 @@ bool Engine::mapped(uint16_t addr) {
   if (addr <= kRegMaxTol) return true;
   if (addr >= kRegClass && addr < kRegProfT) return true;
   if (addr >= kRegProfT && addr < 0x100) return true;
-  return addr >= kRegPktsGreen && addr <= kRegPvdOut;
+  return addr >= kRegPktsGreen && addr < kRegPktsGreen + kCounterStride * kCounters;
 }
 
 bool Engine::read_only(uint16_t addr) {
-  return addr == kRegId || addr == kRegStatus || addr == kRegMaxTol || addr >= kRegPktsGreen;
+  return addr == kRegId || addr == kRegStatus || addr == kRegMaxTol;
 }
 
 uint32_t Engine::max_tolerance() const {
@@ -377,17 +381,31 @@ ApbAnswer Engine::apb_read(uint16_t addr, uint64_t cycle, bool counters_settled)
   } else if (addr < kRegPktsGreen) {
     const Profile &profile = profiles_[(addr - kRegProfT) / 8];
     answer.data = (addr & 4) ? profile.tolerance : profile.byte_time;
+  } else if (addr & kCounterHigh) {
+    answer.data = latch_;
+    if (!latch_known_) answer.mask = 0;
   } else {
-    const unsigned index = (addr - kRegPktsGreen) / 4;
-    answer.data = uint32_t(counters_[index]);
-    if (index == kScrubInv || !counters_settled) answer.mask = 0;
+    const unsigned index = (addr - kRegPktsGreen) / kCounterStride;
+    const uint64_t count = counter(Counter(index));
+    const bool known = index != kScrubInv && counters_settled && !counter_open_[index];
+    answer.data = uint32_t(count);
+    if (!known) answer.mask = 0;
+    latch_ = uint32_t(count >> 32);
+    latch_known_ = known;
   }
   return answer;
 }
 
-bool Engine::apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle) {
+bool Engine::apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle, bool counters_settled) {
   if (!mapped(addr) || read_only(addr) || (strb & 0xF) != 0xF) return true;
-  if (addr == kRegCtrl) {
+  if (addr >= kRegPktsGreen && (addr & kCounterHigh)) {
+    latch_ = data;
+    latch_known_ = true;
+  } else if (addr >= kRegPktsGreen) {
+    const unsigned index = (addr - kRegPktsGreen) / kCounterStride;
+    counter_base_[index] = (uint64_t(latch_) << 32 | data) - counters_[index];
+    counter_open_[index] = !counters_settled || !latch_known_;
+  } else if (addr == kRegCtrl) {
     ctrl_ = data & 3;
   } else if (addr < kRegProfT) {
     classes_[(addr - kRegClass) / 4] = ClassEntry::from_word(data);

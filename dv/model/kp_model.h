@@ -26,23 +26,26 @@ enum Register : uint16_t {
   kRegClass = 0x040,
   kRegProfT = 0x080,
   kRegProfTol = 0x084,
-  kRegPktsGreen = 0x100,
-  kRegPktsYellow = 0x104,
-  kRegPktsRed = 0x108,
-  kRegBytesGreen = 0x10C,
-  kRegBytesYellow = 0x110,
-  kRegBytesRed = 0x114,
-  kRegDropRed = 0x118,
-  kRegDropPace = 0x11C,
-  kRegShared = 0x120,
-  kRegUnmetered = 0x124,
-  kRegNotKeyed = 0x128,
-  kRegInStalls = 0x12C,
-  kRegScrubInv = 0x130,
-  kRegTimeSteps = 0x134,
-  kRegLenSat = 0x138,
-  kRegPvdOut = 0x13C,
+  kRegPktsGreen = 0x100,  // counters: low word, high word 4 above
+  kRegPktsYellow = 0x108,
+  kRegPktsRed = 0x110,
+  kRegBytesGreen = 0x118,
+  kRegBytesYellow = 0x120,
+  kRegBytesRed = 0x128,
+  kRegDropRed = 0x130,
+  kRegDropPace = 0x138,
+  kRegShared = 0x140,
+  kRegUnmetered = 0x148,
+  kRegNotKeyed = 0x150,
+  kRegInStalls = 0x158,
+  kRegScrubInv = 0x160,
+  kRegTimeSteps = 0x168,
+  kRegLenSat = 0x170,
+  kRegPvdOut = 0x178,
 };
+
+constexpr uint16_t kCounterStride = 8;
+constexpr uint16_t kCounterHigh = 4;
 
 constexpr uint32_t kIdValue = 0x4B500101;
 constexpr uint32_t kStatusInitDone = 1u << 0;
@@ -191,8 +194,11 @@ class Engine {
   void settle(const Extended &expected, const Extended &observed);
 
   // APB, at the cycle its access phase completes
+  // A low-word read latches the high word, and a low-word write stores the
+  // latch above the written word. A count read or written while events may
+  // still be on their way is left open.
   ApbAnswer apb_read(uint16_t addr, uint64_t cycle, bool counters_settled);
-  bool apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle);
+  bool apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle, bool counters_settled = true);
 
   // Counts only the harness can see
   void add_in_stall() { ++counters_[kInStalls]; }
@@ -203,7 +209,10 @@ class Engine {
   Snapshot snapshot(uint64_t verdict_data) const;
 
   // State
-  uint64_t counter(Counter which) const { return counters_[which]; }
+  // Register value: the events and the offset of the last write
+  uint64_t counter(Counter which) const { return counters_[which] + counter_base_[which]; }
+  uint64_t counter_base(Counter which) const { return counter_base_[which]; }
+  bool counter_open(Counter which) const { return counter_open_[which]; }
   uint64_t contexts_started() const { return contexts_started_; }
   // Context writes; a scrubbed context is valid again only after one of these
   uint64_t context_writes() const { return context_writes_; }
@@ -253,6 +262,10 @@ class Engine {
   std::vector<Context> table_;
   std::array<Context, kClasses> shared_{};
   std::array<uint64_t, kCounters> counters_{};
+  std::array<uint64_t, kCounters> counter_base_{};
+  std::array<bool, kCounters> counter_open_{};
+  uint32_t latch_ = 0;
+  bool latch_known_ = true;
   uint64_t contexts_started_ = 0;
   uint64_t context_writes_ = 0;
 };

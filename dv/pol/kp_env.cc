@@ -328,13 +328,16 @@ void Env::check_counters() {
   if (!expect(traffic_idle(), "counters read with traffic in flight")) return;
   step(kSettleCycles);
   for (unsigned i = 0; i < kp::kCounters; ++i) {
-    const uint32_t value = read(uint16_t(kp::kRegPktsGreen + 4 * i));
+    const uint16_t addr = uint16_t(kp::kRegPktsGreen + kp::kCounterStride * i);
+    const uint32_t value = read(addr);
+    const uint32_t high = read(uint16_t(addr + kp::kCounterHigh));
     if (i == kp::kScrubInv) {
       expect(value <= model_.context_writes(), "SCRUB_INV %u above the %llu context writes", value,
              (unsigned long long)model_.context_writes());
       note("SCRUB_INV %u, %llu context writes", value, (unsigned long long)model_.context_writes());
     } else {
-      expect(value == uint32_t(model_.counter(kp::Counter(i))), "%s %u, model %llu", names[i], value,
+      expect(value == uint32_t(model_.counter(kp::Counter(i))) && high == uint32_t(model_.counter(kp::Counter(i)) >> 32),
+             "%s 0x%08x%08x, model 0x%016llx", names[i], high, value,
              (unsigned long long)model_.counter(kp::Counter(i)));
     }
   }
@@ -456,7 +459,8 @@ bool Env::apb_sample(ApbPort &port, bool engine) {
   if (engine) {
     const ApbPort::Op &op = port.op;
     if (op.write) {
-      const bool slverr = model_.apb_write(op.addr, op.data, op.strb, cycle_);
+      const bool settled = traffic_idle() && cycle_ >= last_activity_ + kSettleCycles;
+      const bool slverr = model_.apb_write(op.addr, op.data, op.strb, cycle_, settled);
       expect(slverr == result.slverr, "APB write 0x%03x = 0x%08x strb %x: PSLVERR %d, model %d", op.addr, op.data,
              op.strb, result.slverr, slverr);
     } else {
@@ -705,10 +709,11 @@ void Env::count_packet(Counts &counts, const kp::Extended &e, bool at_metering, 
 // A read in cycle c sees every event up to c - 5 and none after c - 1
 void Env::check_counter_bounds(uint16_t addr, uint32_t value) {
   if (addr < kp::kRegPktsGreen || addr > kp::kRegPvdOut || count_history_.size() < 6) return;
-  const unsigned index = (addr - kp::kRegPktsGreen) / 4;
-  if (index == kp::kScrubInv) return;
-  const uint64_t lower = count_history_[count_history_.size() - 5].first[index];
-  const uint64_t upper = count_history_.back().second[index];
+  const unsigned index = (addr - kp::kRegPktsGreen) / kp::kCounterStride;
+  if (index == kp::kScrubInv || (addr & kp::kCounterHigh) || model_.counter_open(kp::Counter(index))) return;
+  const uint64_t base = model_.counter_base(kp::Counter(index));
+  const uint64_t lower = count_history_[count_history_.size() - 5].first[index] + base;
+  const uint64_t upper = count_history_.back().second[index] + base;
   ++bounded_reads_;
   if (uint32_t(value - uint32_t(lower)) > upper - lower)
     error("counter 0x%03x read %u in traffic, outside %llu to %llu", addr, value, (unsigned long long)lower,

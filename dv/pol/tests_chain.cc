@@ -135,7 +135,7 @@ KP_TEST(chain, chain_random) {
       if (env.apb_idle() && rng() % 40 == 0)
         env.post(true, uint16_t(kRegClass + 4 * (rng() % 16)), uint32_t(rng()) & 0xFFF);
       else if (env.apb_idle() && rng() % 4 == 0)
-        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
+        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 32)));
       env.step();
       if (life == 0 && env.cycle() >= reset_at) break;
     }

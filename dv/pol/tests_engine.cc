@@ -483,7 +483,7 @@ KP_TEST(engine, counters_in_traffic) {
       env.send(frame, verdict_word(rng, cls));
       ++sent;
     }
-    if (env.apb_idle()) env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
+    if (env.apb_idle()) env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 32)));
     env.step();
   }
   env.ready_pvd(Ready::always());
@@ -596,7 +596,7 @@ KP_TEST(engine, random_direct) {
       if (env.apb_idle() && rng() % 50 == 0)
         env.post(true, uint16_t(kRegClass + 4 * (rng() % 16)), uint32_t(rng()) & 0xFFF);
       else if (env.apb_idle() && rng() % 4 == 0)
-        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
+        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 32)));
       env.step();
       if (life < 2 && env.cycle() >= reset_at) break;  // reset in mid-traffic
     }

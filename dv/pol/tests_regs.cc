@@ -28,7 +28,7 @@ KP_TEST(regs, regs_map) {
     env.write(kRegProfT, 0x12345, uint8_t(strobes));
     env.write(kRegProfTol, 77, uint8_t(strobes));
   }
-  for (unsigned addr = 0; addr < 0x140; addr += 4) env.read(uint16_t(addr));
+  for (unsigned addr = 0; addr < 0x180; addr += 4) env.read(uint16_t(addr));
   env.check_counters();
 }
 
@@ -86,6 +86,55 @@ KP_TEST(regs, regs_profile_limits) {
   }
   env.step(20);
   env.read(kRegMaxTol);
+}
+
+// 64-bit counters preset near 2^32 and 2^64, carried or wrapped by traffic
+// and read in pairs while it runs. Every class is unmetered, so every packet
+// is green.
+KP_TEST(regs, regs_counter_preset) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  struct Preset {
+    uint16_t addr;
+    uint64_t value;
+  };
+  const Preset presets[] = {{kRegPvdOut, 0xFFFFFFFFFFFFFFF8ull},
+                            {kRegPktsGreen, 0x00000001FFFFFFF0ull},
+                            {kRegBytesGreen, 0x00000000FFFF0000ull}};
+  for (const Preset &preset : presets) {
+    env.expect(!env.write(uint16_t(preset.addr + kCounterHigh), uint32_t(preset.value >> 32)),
+               "high word write to 0x%03x refused", preset.addr);
+    env.expect(!env.write(preset.addr, uint32_t(preset.value)), "low word write to 0x%03x refused", preset.addr);
+    const uint32_t low = env.read(preset.addr);
+    const uint32_t high = env.read(uint16_t(preset.addr + kCounterHigh));
+    env.expect((uint64_t(high) << 32 | low) == preset.value, "0x%03x reads 0x%08x%08x after its preset",
+               preset.addr, high, low);
+  }
+
+  const unsigned frames = 200;
+  uint64_t bytes = 0;
+  for (unsigned i = 0; i < frames; ++i) {
+    const unsigned length = 64 + unsigned(rng() % 1400);
+    bytes += length;
+    env.send(frame_of(class_flow(1, i % 20), length), verdict_word(rng, 1));
+  }
+  while (!env.source().idle()) {
+    for (const Preset &preset : presets) {
+      env.read(preset.addr);
+      env.read(uint16_t(preset.addr + kCounterHigh));
+    }
+    env.step(5);
+  }
+  env.drain();
+  for (const Preset &preset : presets) {
+    const uint64_t added = preset.addr == kRegBytesGreen ? bytes : frames;
+    const uint64_t want = preset.value + added;
+    const uint32_t low = env.read(preset.addr);
+    const uint32_t high = env.read(uint16_t(preset.addr + kCounterHigh));
+    env.expect((uint64_t(high) << 32 | low) == want, "0x%03x reads 0x%08x%08x after the traffic, want 0x%016llx",
+               preset.addr, high, low, (unsigned long long)want);
+  }
+  finish_checks(env);
 }
 
 }  // namespace kp_tb

@@ -93,7 +93,7 @@ KP_TEST(review, mixed_scrub_commit_step) {
         env.post(true, uint16_t(kRegProfTol + 8 * index), uint32_t(rng() % 8000));
         ++commits;
       } else if (what < 6) {
-        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 16)));
+        env.post(false, uint16_t(kRegPktsGreen + 4 * (rng() % 32)));
       }
     }
     if (sent < total && rng() % 20000 == 0) {

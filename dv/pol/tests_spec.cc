@@ -658,15 +658,16 @@ KP_TEST(spec, spec_regs_access) {
     read_ok(uint16_t(kRegClass + 4 * i), 0);
     read_ok(uint16_t(kRegProfT + 8 * i), 0);
     read_ok(uint16_t(kRegProfTol + 8 * i), 0);
-    read_ok(uint16_t(kRegPktsGreen + 4 * i), 0);
+    read_ok(uint16_t(kRegPktsGreen + kCounterStride * i), 0);
+    read_ok(uint16_t(kRegPktsGreen + kCounterStride * i + kCounterHigh), 0);
   }
 
   // Holes, unaligned addresses, read-only registers
   for (unsigned addr = 0x010; addr < 0x040; addr += 4) read_err(uint16_t(addr));
-  for (unsigned addr = 0x140; addr < 0x1000; addr += 0x44) read_err(uint16_t(addr & ~3u));
+  for (unsigned addr = 0x180; addr < 0x1000; addr += 0x44) read_err(uint16_t(addr & ~3u));
   read_err(0xFFC);
   for (unsigned addr : {0x001u, 0x006u, 0x043u, 0x081u, 0x086u, 0x10Du, 0x13Fu}) read_err(uint16_t(addr));
-  for (unsigned addr : {0x000u, 0x008u, 0x00Cu, 0x100u, 0x118u, 0x12Cu, 0x13Cu, 0x020u, 0x140u, 0x041u})
+  for (unsigned addr : {0x000u, 0x008u, 0x00Cu, 0x180u, 0x1FCu, 0x020u, 0x041u})
     env.expect(env.write(uint16_t(addr), 0xFFFFFFFF), "write 0x%03x without PSLVERR", addr);
   read_ok(kRegId, 0x4B500101);
   read_ok(kRegPktsGreen, 0);
@@ -680,6 +681,7 @@ KP_TEST(spec, spec_regs_access) {
   for (uint8_t strobes : {0x0, 0x1, 0x7, 0xE, 0xB}) {
     env.expect(env.write(kRegClass + 4 * 7, 0x123, strobes), "CLASS write with strobes 0x%x accepted", strobes);
     env.expect(env.write(kRegCtrl, 2, strobes), "CTRL write with strobes 0x%x accepted", strobes);
+    env.expect(env.write(kRegDropRed, 5, strobes), "counter write with strobes 0x%x accepted", strobes);
   }
   read_ok(kRegClass + 4 * 7, 0xFFF);
   read_ok(kRegCtrl, 1);
@@ -816,7 +818,8 @@ KP_TEST(spec, spec_reset_under_traffic) {
   env.expect(env.read(kRegClass + 4) == 0 && env.read(kRegProfT) == 0 && env.read(kRegMaxTol) == 0,
              "configuration survived reset");
   for (unsigned i = 0; i < 16; ++i)
-    env.expect(env.read(uint16_t(kRegPktsGreen + 4 * i)) == 0, "counter 0x%03x not cleared", kRegPktsGreen + 4 * i);
+    env.expect(env.read(uint16_t(kRegPktsGreen + kCounterStride * i)) == 0, "counter 0x%03x not cleared",
+               kRegPktsGreen + kCounterStride * i);
   Checker check(env);
   const uint64_t t1 = start_time(env);
   check.send(frame_of(plain_flow(110), 300), 1, t1);  // class 1 is unmetered again

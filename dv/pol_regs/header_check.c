@@ -29,7 +29,8 @@ int main(void)
   /* OFFSETS AND FIELDS */
   expect(KP_REG_CLASS(15) == 0x07Cu && KP_REG_PROF_T(15) == 0x0F8u && KP_REG_PROF_TOL(15) == 0x0FCu,
          "class and profile offsets");
-  expect(KP_REG_PKTS_GREEN == 0x100u && KP_REG_SCRUB_INV == 0x130u && KP_REG_PVD_OUT == 0x13Cu,
+  expect(KP_REG_PKTS_GREEN == 0x100u && KP_REG_SCRUB_INV == 0x160u && KP_REG_PVD_OUT == 0x178u
+           && KP_COUNTER_HIGH(KP_REG_PVD_OUT) == 0x17Cu && KP_REG_PVD_OUT - KP_REG_PKTS_GREEN == 8u * (KP_COUNTERS - 1u),
          "counter offsets");
   expect(KP_FIELD_GET(KP_ID_VALUE, KP_ID_ENGINE) == 0x4B50u && KP_FIELD_GET(KP_ID_VALUE, KP_ID_MAJOR) == 1u
            && KP_FIELD_GET(KP_ID_VALUE, KP_ID_MINOR) == 1u,

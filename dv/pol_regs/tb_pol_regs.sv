@@ -46,6 +46,15 @@ module tb_pol_regs;
     return PROF_BASE + 12'(8 * p + 4);
   endfunction
 
+  // Counter c has its low word at 0x100 + 8c and its high word 4 above
+  function automatic logic [11:0] cnt_low(input int c);
+    return CNT_BASE + 12'(8 * c);
+  endfunction
+
+  function automatic logic [11:0] cnt_high(input int c);
+    return CNT_BASE + 12'(8 * c + 4);
+  endfunction
+
   function automatic logic [31:0] t_word(input int man, input int exp);
     return (32'(exp) << 16) | 32'(man);
   endfunction
@@ -94,9 +103,15 @@ module tb_pol_regs;
   logic [31:0] m_prof_tol  [16];
   logic [31:0] m_shadow_t  [16];
 
-  // Counter totals after each of the last cycles, by cycle number modulo Hist
-  logic [31:0] m_total     [NumCnt];
-  logic [31:0] m_hist      [NumCnt] [Hist];
+  // Counters as they would read if each event landed d cycles after the
+  // cycle it happened in, for every d up to CntLatencyMax, with the high-word
+  // latch for each d. m_amount holds the last cycles' increments by cycle
+  // number modulo Hist.
+  logic [63:0] m_cnt       [1:CntLatencyMax] [NumCnt];
+  logic [31:0] m_latch     [1:CntLatencyMax];
+  logic [63:0] m_amount    [NumCnt] [Hist];
+  bit          pend_latch;
+  logic [31:0] pend_latch_value[1:CntLatencyMax];
   bit          lat_ok      [1:CntLatencyMax];
   longint      cyc = 0;
   longint      last_commit = -1000;
@@ -122,10 +137,12 @@ module tb_pol_regs;
       m_shadow_t[i] = '0;
     end
     for (int c = 0; c < NumCnt; c++) begin
-      m_total[c] = '0;
-      for (int h = 0; h < Hist; h++) m_hist[c][h] = '0;
+      for (int d = 1; d <= CntLatencyMax; d++) m_cnt[d][c] = '0;
+      for (int h = 0; h < Hist; h++) m_amount[c][h] = '0;
     end
-    pend_wr = 1'b0;
+    for (int d = 1; d <= CntLatencyMax; d++) m_latch[d] = '0;
+    pend_wr    = 1'b0;
+    pend_latch = 1'b0;
   endfunction
 
   function automatic bit is_class(input logic [11:0] a);
@@ -141,7 +158,15 @@ module tb_pol_regs;
   endfunction
 
   function automatic bit is_cnt(input logic [11:0] a);
-    return (a >= CNT_BASE) && (int'(a) < int'(CNT_BASE) + 4 * NumCnt) && (a[1:0] == 0);
+    return (a >= CNT_BASE) && (int'(a) < int'(CNT_BASE) + 8 * NumCnt) && (a[1:0] == 0);
+  endfunction
+
+  function automatic bit is_cnt_high(input logic [11:0] a);
+    return is_cnt(a) && a[2];
+  endfunction
+
+  function automatic int cnt_of(input logic [11:0] a);
+    return int'(a[6:3]);
   endfunction
 
   function automatic bit is_mapped(input logic [11:0] a);
@@ -150,7 +175,7 @@ module tb_pol_regs;
   endfunction
 
   function automatic bit is_ro(input logic [11:0] a);
-    return (a == ID) || (a == STATUS) || (a == MAX_TOL) || is_cnt(a);
+    return (a == ID) || (a == STATUS) || (a == MAX_TOL);
   endfunction
 
   // The profile range rule, 16383 * MAN * 2^EXP + TOL * 2^24 >= 2^56, in wide arithmetic
@@ -176,8 +201,14 @@ module tb_pol_regs;
     return m;
   endfunction
 
+  // A low-word write stores the latch above the written word, after the
+  // increment of the same edge, so the write wins
   function automatic void model_write(input logic [11:0] a, input logic [31:0] d);
     int i;
+    for (int l = 1; l <= CntLatencyMax; l++) begin
+      if (is_cnt_high(a)) m_latch[l] = d;
+      else if (is_cnt(a)) m_cnt[l][cnt_of(a)] = {m_latch[l], d};
+    end
     if (a == CTRL) m_ctrl = d & 32'h3;
     if (is_class(a)) m_class[int'(a[5:2])] = d & 32'hFFF;
     if (is_prof_t(a)) m_shadow_t[int'(a[6:3])] = d & 32'h001F_FFFF;
@@ -190,26 +221,27 @@ module tb_pol_regs;
   endfunction
 
   // Amount each counter gains from the events of one cycle
-  function automatic logic [31:0] evt_amount(input int c, input kp_evt_t e);
+  function automatic logic [63:0] evt_amount(input int c, input kp_evt_t e);
     if (c < 3) return (e.pvd_out && int'(e.colour) == c) ? 1 : 0;
-    if (c < 6) return (e.pvd_out && int'(e.colour) == c - 3) ? 32'(e.len) : 0;
+    if (c < 6) return (e.pvd_out && int'(e.colour) == c - 3) ? 64'(e.len) : 0;
     case (c)
-      DROP_RED:   return 32'(e.drop_red);
-      DROP_PACE:  return 32'(e.drop_pace);
-      SHARED:     return 32'(e.shared);
-      UNMETERED:  return 32'(e.unmetered);
-      NOT_KEYED:  return 32'(e.not_keyed);
-      IN_STALLS:  return 32'(e.in_stall);
-      SCRUB_INV:  return 32'(e.scrub_inv[0]) + 32'(e.scrub_inv[1]);
-      TIME_STEPS: return 32'(e.time_step);
-      LEN_SAT:    return 32'(e.len_sat);
-      PVD_OUT:    return 32'(e.pvd_out);
+      DROP_RED:   return 64'(e.drop_red);
+      DROP_PACE:  return 64'(e.drop_pace);
+      SHARED:     return 64'(e.shared);
+      UNMETERED:  return 64'(e.unmetered);
+      NOT_KEYED:  return 64'(e.not_keyed);
+      IN_STALLS:  return 64'(e.in_stall);
+      SCRUB_INV:  return 64'(e.scrub_inv[0]) + 64'(e.scrub_inv[1]);
+      TIME_STEPS: return 64'(e.time_step);
+      LEN_SAT:    return 64'(e.len_sat);
+      PVD_OUT:    return 64'(e.pvd_out);
       default:    return 0;
     endcase
   endfunction
 
   // Model state changes at the same edges as the design. Cycle n runs from
-  // edge n to edge n + 1, and m_hist holds the totals over cycles up to n.
+  // edge n to edge n + 1, and the edge that ends it adds, for each d, the
+  // events of cycle n + 1 - d.
   always @(negedge rst_n) model_reset();
 
   always @(posedge clk) begin
@@ -217,29 +249,59 @@ module tb_pol_regs;
       model_reset();
     end else begin
       for (int c = 0; c < NumCnt; c++) begin
-        m_total[c] = m_total[c] + evt_amount(c, evt);
-        m_hist[c][cyc%Hist] = m_total[c];
+        m_amount[c][cyc%Hist] = evt_amount(c, evt);
+        for (int d = 1; d <= CntLatencyMax; d++) begin
+          m_cnt[d][c] = m_cnt[d][c] + m_amount[c][(cyc+1-d)%Hist];
+        end
       end
       if (pend_wr) begin
         model_write(pend_addr, pend_data);
         pend_wr = 1'b0;
       end
+      if (pend_latch) begin
+        for (int d = 1; d <= CntLatencyMax; d++) m_latch[d] = pend_latch_value[d];
+        pend_latch = 1'b0;
+      end
     end
     cyc++;
   end
 
-  // A read in cycle r returns the totals up to cycle r - d, with one fixed
-  // d of 1 to CntLatencyMax over the whole run.
-  function automatic void check_counter(input int c, input logic [31:0] value);
+  // A read in cycle r returns the count with events up to cycle r - d, with
+  // one fixed d of 1 to CntLatencyMax over the whole run. A low-word read
+  // loads the latch with the high word of the same count.
+  function automatic void check_counter(input logic [11:0] a, input logic [31:0] value);
+    int c = cnt_of(a);
     bit any = 0;
+    logic [31:0] expect_value;
     for (int d = 1; d <= CntLatencyMax; d++) begin
-      if (m_hist[c][(cyc-d)%Hist] !== value) lat_ok[d] = 0;
-      if (m_hist[c][(cyc-d)%Hist] === value) any = 1;
+      expect_value = is_cnt_high(a) ? m_latch[d] : m_cnt[d][c][31:0];
+      if (expect_value !== value) lat_ok[d] = 0;
+      if (expect_value === value) any = 1;
+      pend_latch_value[d] = m_cnt[d][c][63:32];
     end
-    check(any, $sformatf("counter %0d read 0x%08h, totals 0x%08h 0x%08h 0x%08h 0x%08h 0x%08h", c,
-                         value, m_hist[c][(cyc-1)%Hist], m_hist[c][(cyc-2)%Hist],
-                         m_hist[c][(cyc-3)%Hist], m_hist[c][(cyc-4)%Hist],
-                         m_hist[c][(cyc-5)%Hist]));
+    if (!is_cnt_high(a)) pend_latch = 1'b1;
+    check(any, $sformatf("counter word 0x%03h read 0x%08h, model 0x%016h 0x%016h 0x%016h", a, value,
+                         m_cnt[1][c], m_cnt[2][c], m_cnt[CntLatencyMax][c]));
+  endfunction
+
+  // The count once every latency has caught up, in the model of the first
+  // latency that every read so far has fitted. Models of different latencies
+  // stay apart after a write that met an increment.
+  function automatic int fitted_latency();
+    for (int d = 1; d <= CntLatencyMax; d++) if (lat_ok[d]) return d;
+    return CntLatencyMax;
+  endfunction
+
+  function automatic logic [63:0] settled(input int c);
+    return m_cnt[fitted_latency()][c];
+  endfunction
+
+  function automatic logic [31:0] settled_low(input int c);
+    return m_cnt[fitted_latency()][c][31:0];
+  endfunction
+
+  function automatic logic [31:0] settled_high(input int c);
+    return m_cnt[fitted_latency()][c][63:32];
   endfunction
 
   function automatic logic [31:0] exp_read(input logic [11:0] a);
@@ -295,7 +357,7 @@ module tb_pol_regs;
                                          input logic [3:0] strb, input bit e_err);
     if (wr || e_err) return;
     if (is_cnt(a)) begin
-      check_counter(int'(a[5:2]), prdata);
+      check_counter(a, prdata);
     end else if (!(a == MAX_TOL && cyc - last_commit < MaxTolCycles)) begin
       check(prdata === exp_read(a), $sformatf(
             "read 0x%03h got 0x%08h expected 0x%08h", a, prdata, exp_read(a)));
@@ -335,7 +397,10 @@ module tb_pol_regs;
       rd_is(prof_t_addr(p), 32'h0);
       rd_is(prof_tol_addr(p), 32'h0);
     end
-    for (int c = 0; c < NumCnt; c++) rd_is(CNT_BASE + 12'(4 * c), 32'h0);
+    for (int c = 0; c < NumCnt; c++) begin
+      rd_is(cnt_low(c), 32'h0);
+      rd_is(cnt_high(c), 32'h0);
+    end
   endtask
 
   task automatic test_status();
@@ -453,9 +518,9 @@ module tb_pol_regs;
         12'h010,
         12'h014,
         12'h03C,
-        12'h140,
-        12'h144,
-        12'h17C,
+        12'h180,
+        12'h184,
+        12'h1F8,
         12'h1FC,
         12'h200,
         12'h400,
@@ -484,7 +549,10 @@ module tb_pol_regs;
     wr_is(ID, 32'h0, 1'b1);
     wr_is(STATUS, 32'h3, 1'b1);
     wr_is(MAX_TOL, 32'h1, 1'b1);
-    for (int c = 0; c < NumCnt; c++) wr_is(CNT_BASE + 12'(4 * c), 32'h1, 1'b1);
+    for (int c = 0; c < NumCnt; c++) begin
+      wr_is(cnt_low(c), 32'h1, 1'b1, 4'(c % 15));
+      wr_is(cnt_high(c), 32'h1, 1'b1, 4'(c % 15));
+    end
     rd_is(ID, ID_VALUE);
     // Partial strobes on every writable register
     for (int s = 0; s < 15; s++) begin
@@ -667,10 +735,13 @@ module tb_pol_regs;
         end
         evt = '0;
       end
-      for (int i = 0; i < 900; i++) rd(CNT_BASE + 12'(4 * (i % NumCnt)), v);
+      for (int i = 0; i < 900; i++) rd(CNT_BASE + 12'(4 * (i % (2 * NumCnt))), v);
     join
     step(6);
-    for (int c = 0; c < NumCnt; c++) rd_is(CNT_BASE + 12'(4 * c), m_total[c]);
+    for (int c = 0; c < NumCnt; c++) begin
+      rd_is(cnt_low(c), settled_low(c));
+      rd_is(cnt_high(c), settled_high(c));
+    end
     // Single events, read in each cycle around their increment
     for (int offset = 0; offset < 6; offset++) begin
       kp_evt_t e = '0;
@@ -684,9 +755,10 @@ module tb_pol_regs;
           evt = '0;
         end
         begin
-          rd(CNT_BASE + 12'(4 * TIME_STEPS), v);
-          rd(CNT_BASE + 12'(4 * SCRUB_INV), v);
-          rd(CNT_BASE + 12'(4 * TIME_STEPS), v);
+          rd(cnt_low(TIME_STEPS), v);
+          rd(cnt_low(SCRUB_INV), v);
+          rd(cnt_high(SCRUB_INV), v);
+          rd(cnt_low(TIME_STEPS), v);
         end
       join
     end
@@ -703,7 +775,7 @@ module tb_pol_regs;
     logic [31:0] old_value;
     $display("scrub invalidation flags");
     step(6);
-    old_value = m_total[SCRUB_INV];
+    old_value = settled_low(SCRUB_INV);
     e.scrub_inv = 2'b11;
     evt = e;
     step();
@@ -715,16 +787,19 @@ module tb_pol_regs;
     step();
     evt = '0;
     step(6);
-    rd_is(CNT_BASE + 12'(4 * SCRUB_INV), old_value + 32'd4);
+    rd_is(cnt_low(SCRUB_INV), old_value + 32'd4);
   endtask
 
-  // BYTES_GREEN passes 2^32 within 262,200 full-length green packets
+  // BYTES_GREEN passes 2^32 within 262,200 full-length green packets and
+  // carries into its high word
   task automatic test_wrap();
     kp_evt_t e = '0;
-    logic [31:0] old_value;
-    $display("counter wrap");
+    logic [63:0] old_value;
+    $display("counter carry");
     step(6);
-    old_value    = m_total[BYTES_GREEN];
+    wr_is(cnt_high(BYTES_GREEN), 32'h0, 1'b0);
+    wr_is(cnt_low(BYTES_GREEN), 32'h0000_1000, 1'b0);
+    old_value    = settled(BYTES_GREEN);
     e.pvd_out = 1'b1;
     e.colour  = KP_GREEN;
     e.len     = KP_LEN_W'(KP_LEN_MAX);
@@ -732,8 +807,71 @@ module tb_pol_regs;
     step(262200);
     evt = '0;
     step(6);
-    rd_is(CNT_BASE + 12'(4 * BYTES_GREEN), old_value + 32'(64'(262200) * 16383));
-    rd_is(CNT_BASE + 12'(4 * PKTS_GREEN), m_total[PKTS_GREEN]);
+    old_value = old_value + 64'(262200) * 16383;
+    check(old_value[63:32] != 0, "BYTES_GREEN passes 2^32");
+    rd_is(cnt_low(BYTES_GREEN), old_value[31:0]);
+    rd_is(cnt_high(BYTES_GREEN), old_value[63:32]);
+    rd_is(cnt_low(PKTS_GREEN), settled_low(PKTS_GREEN));
+  endtask
+
+  // Counter words: an increment carrying between the two reads of one count,
+  // a preset near 2^64 wrapped by traffic, and accesses in every cycle
+  // around an increment
+  task automatic test_counter_words();
+    kp_evt_t e = '0;
+    logic [31:0] v;
+    $display("counter words");
+    step(6);
+    wr_is(cnt_high(PKTS_GREEN), 32'h0000_0000, 1'b0);
+    wr_is(cnt_low(PKTS_GREEN), 32'hFFFF_FFFF, 1'b0);
+    rd_is(cnt_low(PKTS_GREEN), 32'hFFFF_FFFF);
+    e.pvd_out = 1'b1;
+    e.colour  = KP_GREEN;
+    e.len     = KP_LEN_W'(64);
+    evt       = e;
+    step();
+    evt = '0;
+    step(6);
+    rd_is(cnt_high(PKTS_GREEN), 32'h0000_0000);
+    rd_is(cnt_low(PKTS_GREEN), 32'h0000_0000);
+    rd_is(cnt_high(PKTS_GREEN), 32'h0000_0001);
+
+    // 2^64 - 16 bytes, then three red frames of 16,383 bytes
+    wr_is(cnt_high(BYTES_GREEN + 2), 32'hFFFF_FFFF, 1'b0);
+    wr_is(cnt_low(BYTES_GREEN + 2), 32'hFFFF_FFF0, 1'b0);
+    rd_is(cnt_low(BYTES_GREEN + 2), 32'hFFFF_FFF0);
+    rd_is(cnt_high(BYTES_GREEN + 2), 32'hFFFF_FFFF);
+    e.colour = KP_RED;
+    e.len    = KP_LEN_W'(KP_LEN_MAX);
+    evt      = e;
+    step(3);
+    evt = '0;
+    step(6);
+    rd_is(cnt_low(BYTES_GREEN + 2), 32'h0000_BFED);
+    rd_is(cnt_high(BYTES_GREEN + 2), 32'h0000_0000);
+
+    // A preset and reads with one green frame landing in each cycle around them
+    e.colour = KP_GREEN;
+    e.len    = KP_LEN_W'(100);
+    for (int offset = 0; offset < 10; offset++) begin
+      fork
+        begin
+          step(offset);
+          evt = e;
+          step();
+          evt = '0;
+        end
+        begin
+          wr(cnt_high(BYTES_GREEN), 32'(offset));
+          wr(cnt_low(BYTES_GREEN), 32'h1000 * offset);
+          rd(cnt_low(BYTES_GREEN), v);
+          rd(cnt_high(BYTES_GREEN), v);
+        end
+      join
+      step(6);
+      rd_is(cnt_low(BYTES_GREEN), settled_low(BYTES_GREEN));
+      rd_is(cnt_high(BYTES_GREEN), settled_high(BYTES_GREEN));
+    end
   endtask
 
   task automatic test_random(input int n);
@@ -754,7 +892,7 @@ module tb_pol_regs;
           1: a = class_addr($urandom_range(15));
           2: a = prof_t_addr($urandom_range(15));
           3: a = prof_tol_addr($urandom_range(15));
-          4: a = CNT_BASE + 12'(4 * $urandom_range(15));
+          4: a = CNT_BASE + 12'(4 * $urandom_range(2 * NumCnt - 1));
           5: a = 12'($urandom);
           6: a = MAX_TOL;
           default: a = 12'($urandom_range(15) << 2);
@@ -797,6 +935,7 @@ module tb_pol_regs;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int d = 1; d <= CntLatencyMax; d++) lat_ok[d] = 1;
     model_reset();
     step(3);
     rst_n = 1'b1;
@@ -810,10 +949,16 @@ module tb_pol_regs;
     test_max_tol();
     test_counters();
     test_scrub_inv_flags();
+    test_counter_words();
     test_random(600);
     test_wrap();
     test_reset_in_traffic();
     step(5);
+    begin
+      bit one = 0;
+      for (int d = 1; d <= CntLatencyMax; d++) one |= lat_ok[d];
+      check(one, "every counter read of the run fits one fixed latency");
+    end
     $display("pol_regs: %0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "policer register file test failed");
     $finish;

@@ -1,7 +1,7 @@
 # Policer register file unit test, in the simulator and in Verilator.
 POL_REGS_DIR := $(ROOT)/dv/pol_regs
-POL_REGS_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_pol_regs.sv \
-  $(POL_REGS_DIR)/tb_pol_regs.sv
+POL_REGS_SRCS := $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_apb_completer.sv \
+  $(ROOT)/rtl/kt_pol_regs.sv $(POL_REGS_DIR)/tb_pol_regs.sv
 POL_REGS_OPTS := --timescale 1ns/100ps +incdir+$(ROOT)/rtl +incdir+$(ROOT)/dv/common
 
 .PHONY: test-pol-regs test-pol-regs-vl
