@@ -69,8 +69,11 @@ Units
      - Output FIFOs on ``kt_fifo``. Each record that leaves returns one credit
        to the update pipeline.
    * - kt_regs
-     - APB4 register file, per-bank in-flight counts and commit rules,
-       counters.
+     - Register map on ``kt_apb_completer``, per-bank in-flight counts and
+       commit rules, the TSCALE hold of first beats, counter events.
+   * - kt_apb_completer
+     - APB4 access phase and response, shared by the register files of both
+       blocks, with the bank of 64-bit counters.
 
 Operation timeline
 ==================
@@ -196,6 +199,62 @@ multiplier. The result grid follows from the leading-one positions of the old
 variance, the product and the weight, which the stored format gives exactly.
 A stored, forwarded or exported variance is therefore always normalized, and
 its 16-bit tree code is monotonic.
+
+APB completer
+=============
+
+``kt_apb_completer`` owns what every register file of the project shares:
+the access phase, ``pready_o``, the PSLVERR rules and the counter bank. The
+block around it decodes ``paddr_i`` itself and reports the kind of word it
+found in the same cycle. The completer decodes the counter words from its
+parameters, so the block leaves them out of its own map.
+
+==============  =====  =====================  =================================
+Port            Dir    Width                  Meaning
+==============  =====  =====================  =================================
+hold_i          in     1                      holds the access phase with
+                                              ``pready_o`` low
+mapped_i        in     1                      ``paddr_i`` is a word of the
+                                              block
+read_only_i     in     1                      a write gets PSLVERR
+write_only_i    in     1                      a read gets PSLVERR
+refuse_i        in     1                      the block refuses the access,
+                                              for example a value out of range
+rdata_i         in     32                     read data of the block's word
+access_o        out    1                      the access phase ends at this
+                                              edge
+wr_en_o         out    1                      a write of a block word takes
+                                              effect at this edge
+rd_en_o         out    1                      a read of a block word ends at
+                                              this edge without error
+cnt_add_i       in     NumCounters x CntAddW  amount added to each counter at
+                                              the next edge
+==============  =====  =====================  =================================
+
+The parameters are ``NumCounters``, ``CntAddW``, ``CntBase`` (aligned to a
+power of two that holds all counter words) and ``HoldMax``, the longest hold
+the block may ask for, which an assertion checks.
+
+* ``pready_o`` is high out of reset unless ``hold_i`` is high. Without a hold every
+  access has zero wait states, and an access held in reset completes in the
+  first cycle out of it. ``wr_en_o`` and ``rd_en_o`` pulse only in the cycle
+  that ends the access, so a held write takes effect once.
+* The response is combinational from ``paddr_i`` and the block's decode, as
+  in the register files before, so ``prdata_o`` and ``pslverr_o`` show no
+  extra cycle. ``prdata_o`` is zero outside a read that ends without error.
+* A counter is a low and a high register of 32 bits. The low word adds the
+  increment, and the high word takes the carry in the same cycle from an
+  incrementer that runs beside the low add. The path is one 32-bit add and a
+  select, and no count is ever seen half carried. The latch that pairs the
+  two words is one register for the whole bank.
+* Event logic of other units stays off the adder because the blocks register
+  their counter inputs first, ``kt_regs`` as event bits and ``kt_pol_regs``
+  as its event record.
+
+The ACL's register unit is meant to use ``hold_i`` for a row's last word that
+finds its pending register full and for a COMMIT that waits for older
+lookups, ``write_only_i`` for its staging words, and a counter bank of its
+own.
 
 Storage
 =======
