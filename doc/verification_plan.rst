@@ -390,6 +390,11 @@ one by one.
        flushing, commit and node write while the shadow bank is busy. A
        commit with the active bank busy, a commit in the cycle of a first
        beat, and an access in the first cycle after reset.
+   * - Counters
+     - Carried by ``kt_apb_completer``: a carry into a high word, a low-word
+       read and a low-word write in the cycle of an increment of that
+       counter, a high-word write, and a held access phase, which only the
+       completer's own testbench reaches.
    * - Backpressure and reset
      - ``m_pkt`` held, ``m_pkt`` held with a frame half through, all three
        outputs held at once, the input stalled, issue waiting for a verdict
@@ -708,7 +713,7 @@ in its own process without writing coverage, so the bound module
 the target fails unless there is one for every test. The engine's files
 (``kt_pol_*.sv``) are reported in a table of their own, and each of them must
 reach 90 % of lines and of branches. The files the engine shares with
-``kt_top`` (the parser, FIFOs, RAM and reset synchronizer) count with
+``kt_top`` (the parser, FIFOs, RAM, reset synchronizer and APB completer) count with
 ``kt_top``, and the engine's tests add to their figures.
 
 Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:

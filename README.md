@@ -78,6 +78,9 @@ Policer and pacing engine (`kt_pol_top`, first released in 1.1):
   verdict. Register header: `sw/kt_pol_regs.h`. The ID register reads
   0x4B500101 (version 1.1).
 
+Both blocks share one APB completer. Their counters are 64 bits wide, read
+low word first through a latch, and writable for presets.
+
 The interface specification of both blocks is `doc/interface.rst` (the
 engine's part is `doc/policer.rst`). The microarchitecture, verification plan,
 design review, model and formal notes are in `doc/`.
@@ -244,6 +247,5 @@ Policer and pacing engine, release 1.1:
 - `make pnr` lays out the engine unit by unit (66,646 cells), and
   `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
   behind `kt_top`'s netlist.
-- Two cases are not in the test suite: a wrap of the 32-bit byte counters,
-  which takes about 22 minutes of simulation and was correct when run once,
-  and the 2^38 ns limit on waits, which simulation cannot reach.
+- The 2^38 ns limit on waits is not in the test suite, because simulation
+  cannot reach it.
