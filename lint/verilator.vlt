@@ -19,3 +19,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*meta_set_o*"
 // key open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_top.sv" -match "*key_*_o*"
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_join.sv" -match "*key_*_o*"
+// Reads of these register files have no side effects, so the completer's read
+// strobe is left open.
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_regs.sv" -match "*rd_en_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_regs.sv" -match "*rd_en_o*"
