@@ -23,3 +23,4 @@ lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_join.sv" -match "*key_*_o*"
 // strobe is left open.
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_regs.sv" -match "*rd_en_o*"
 lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_pol_regs.sv" -match "*rd_en_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/rtl/kt_acl_regs.sv" -match "*rd_en_o*"
