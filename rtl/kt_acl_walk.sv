@@ -152,8 +152,11 @@ module kt_acl_walk
     end
   end
 
+  // The entry at id_q is written at every boundary, issue or not, to keep
+  // issue off the enables of the whole store. Its last lookup issued at
+  // least 24 cycles ago and read it last in cycle 17.
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (boundary) begin
       key_store_q[id_q]   <= key_i;
       issue_store_q[id_q] <= issue_now;
     end
