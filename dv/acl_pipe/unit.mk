@@ -15,6 +15,7 @@ test-acl-pipe:
 	  --seed $(SEED) +seed=$(SEED) +programs=$(ACL_PIPE_PROGRAMS)
 
 $(BUILD)/acl_pipe-vl/Vtb: $(ACL_PIPE_RTL) $(ACL_PIPE_TB)
+	mkdir -p $(BUILD)/acl_pipe-vl
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
 	  $(ACL_PIPE_RTL) $(ACL_PIPE_TB) --top-module tb -Mdir $(BUILD)/acl_pipe-vl -j 2 \
 	  > $(BUILD)/acl_pipe-vl.log 2>&1 || (tail -40 $(BUILD)/acl_pipe-vl.log; false)
