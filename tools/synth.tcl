@@ -1,7 +1,7 @@
 # ARGUMENTS
 # mode: flat (netlist, timing, reference) or units (one module per unit, for area)
 # top: kt_top, or one unit for a layout unit by unit
-# design: the file list in rtl/ that holds top, kt_top or kt_pol_top
+# design: the file list in rtl/ that holds top, kt_top, kt_pol_top or kt_acl_top
 lassign $argv mode root out platform threads top design
 if {$mode ni {flat units}} {
   error "mode must be flat or units, not '$mode'"
@@ -12,8 +12,8 @@ if {$top eq ""} {
 if {$design eq ""} {
   set design kt_top
 }
-if {$design ni {kt_top kt_pol_top}} {
-  error "design must be kt_top or kt_pol_top, not '$design'"
+if {$design ni {kt_top kt_pol_top kt_acl_top}} {
+  error "design must be kt_top, kt_pol_top or kt_acl_top, not '$design'"
 }
 set lib_dir $platform/lib/NLDM
 set lef_dir $platform/lef
@@ -79,8 +79,8 @@ if {$mode eq "units"} {
   set_keep_hierarchy -all -across
 }
 
-# The engine hangs on kt_top's clock and its ports have the same budget, so
-# both designs read one SDC.
+# The engine and the ACL hang on kt_top's clock and their ports have the same
+# budget, so all three designs read one SDC.
 read_sdc $root/syn/kt_top.sdc
 
 if {$mode eq "units"} {

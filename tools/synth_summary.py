@@ -402,6 +402,88 @@ def block_figures(out, top):
     return figures
 
 
+ACL_TOP = "kt_acl_top"
+ACL_MACROS_EXPECTED = 18
+
+
+def acl_figures(out):
+    """Figures of the ACL's single flat build."""
+    log = read(out / "synth.log")
+    note = need(r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                r"the clock of (\d+) ps is (met with|missed by) (\d+) ps", log,
+                f"FLOW-040 note in {out / 'synth.log'}")
+    results = read_strict(out / "results.txt")
+    figures = {
+        "estimate": int(note.group(6)) * (1 if note.group(5) == "met with" else -1),
+        "wns": float(need(r"^worst slack (\S+)$", results, "worst slack of the ACL",
+                          re.M).group(1)),
+        "tns": float(need(r"^total negative slack (\S+)$", results,
+                          "total negative slack of the ACL", re.M).group(1)),
+        "cells": int(need(r"^cells (\d+)$", results, "cell count of the ACL", re.M).group(1)),
+        "registers": int(need(r"^registers (\d+)$", results, "register count of the ACL",
+                              re.M).group(1)),
+        "area": float(need(r"^area (\S+)$", results, "area of the ACL", re.M).group(1)),
+    }
+    flat = cell_usage(read_strict(out / "cells.txt"))
+    if ACL_TOP not in flat:
+        raise Missing(f"no cell usage of {ACL_TOP}")
+    types = flat[ACL_TOP]["types"]
+    figures["macros"], figures["macro_area"] = types.get(MACRO, (0, 0.0))
+    figures["flops"] = flops_of(types)
+    figures["latches"] = latches_of(types)
+    if figures["flops"] + figures["latches"] != figures["registers"]:
+        raise Missing(f"flops and latches of {ACL_TOP} do not add up to its registers")
+
+    reference = read(out / "reference.json")
+    figures["products"] = products_of(reference)
+    figures["mul_instances"] = multipliers_of(reference, read_strict(out / "reference.found"))
+    figures["multipliers"] = len(figures["products"]) + len(figures["mul_instances"])
+    figures["planned"] = planned_products(out / "estimate.txt")
+
+    figures["failing"] = [
+        (m.group(1), float(m.group(2)), m.group(3))
+        for m in re.finditer(r"^Endpoint (\S+), slack (\S+), from (\S+)$",
+                             read_strict(out / "failing.txt"), re.M)
+    ]
+    if (figures["wns"] < 0) != bool(figures["failing"]):
+        raise Missing(f"failing endpoints and worst slack of {ACL_TOP} disagree: a report is cut")
+    unit_slack = {}
+    for unit, body in re.findall(r"^Unit (\S+)\n(.*?)(?=^Unit |\Z)",
+                                 read_strict(out / "unit_slack.txt"), re.M | re.S):
+        ends = re.findall(r"^Endpoint (\S+), slack (\S+), from (\S+)$", body, re.M)
+        if not ends:
+            raise Missing(f"no endpoint of {unit} in {ACL_TOP}'s unit_slack.txt")
+        unit_slack[unit] = [(float(slack), start, end) for end, slack, start in ends]
+    if not unit_slack or abs(min(v[0][0] for v in unit_slack.values()) - figures["wns"]) > 0.01:
+        raise Missing(f"worst slack per unit of {ACL_TOP} does not match its worst slack")
+    figures["unit_slack"] = unit_slack
+    return figures
+
+
+def acl_lines(acl):
+    """The ACL's figures and its worst endpoints per unit."""
+    area, macro_area = acl["area"], acl["macro_area"]
+    lines = [f"PREFIX AND RANGE ACL ({ACL_TOP}), ONE FLAT BUILD",
+             f"  worst setup slack, estimate of the layout (FLOW-040): {acl['estimate']:+d} ps",
+             f"  worst setup slack before repair, ideal clock:         {acl['wns']:+.1f} ps",
+             f"  total negative slack before repair:                   {acl['tns']:.1f} ps",
+             f"  endpoints below 0 ps before repair:                   {len(acl['failing'])}",
+             f"  cells:       {acl['cells']}",
+             f"  area:        {area:.1f} um2 ({area - macro_area:.1f} in standard cells, "
+             f"{macro_area:.1f} in macros)",
+             f"  flops:       {acl['flops']} (registers {acl['registers']}, "
+             f"latches {acl['latches']})",
+             f"  macros:      {acl['macros']} x {MACRO}",
+             f"  multipliers: {acl['multipliers']}, {len(acl['planned'])} operators built as "
+             f"products",
+             "  worst setup slack per unit before repair:"]
+    for unit, ends in sorted(acl["unit_slack"].items(), key=lambda i: i[1][0][0]):
+        slack, start, end = ends[0]
+        lines.append(f"    {unit:<16} {slack:+8.1f}  {short(start)} -> {short(end)}")
+    lines.append("")
+    return lines
+
+
 def engine_lines(engine, top):
     """The engine's figures beside those of kt_top, then its units and paths."""
     lines = [f"POLICER ENGINE ({ENGINE_TOP}) BESIDE {top['name']}",
@@ -475,6 +557,7 @@ def main():
     parser.add_argument("--write", type=Path, help="also write the summary here")
     parser.add_argument("--top", default="kt_top")
     parser.add_argument("--engine", type=Path, help=f"folder of the {ENGINE_TOP} builds")
+    parser.add_argument("--acl", type=Path, help=f"folder of the {ACL_TOP} build")
     args = parser.parse_args()
     lines = []
     failed = []
@@ -492,6 +575,7 @@ def main():
     try:
         top = block_figures(args.folder, args.top)
         engine = block_figures(args.engine, ENGINE_TOP) if args.engine else None
+        acl = acl_figures(args.acl) if args.acl else None
     except (Missing, json.JSONDecodeError, KeyError) as error:
         print(f"synth summary: report missing or unreadable: {error}", file=sys.stderr)
         return 1
@@ -569,6 +653,8 @@ def main():
     say()
     if engine:
         lines += engine_lines(engine, top)
+    if acl:
+        lines += acl_lines(acl)
     say("CHECKS")
     macros = top["macros"]
     check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
@@ -602,6 +688,14 @@ def main():
               f"engine: units add up to {engine['whole']['area']:.1f} of "
               f"{engine['unit_area']:.1f} um2")
         check(engine["estimate"] >= 0, f"engine: estimate of the layout {engine['estimate']:+d} ps")
+    if acl:
+        check(acl["macros"] == ACL_MACROS_EXPECTED,
+              f"ACL: {acl['macros']} macros, {ACL_MACROS_EXPECTED} expected")
+        check(acl["multipliers"] == 0 and not acl["planned"],
+              f"ACL: {acl['multipliers']} multipliers and {len(acl['planned'])} operators built "
+              f"as products, none expected")
+        check(acl["latches"] == 0, f"ACL: {acl['latches']} latches")
+        check(acl["estimate"] >= 0, f"ACL: estimate of the layout {acl['estimate']:+d} ps")
     say()
 
     # The slack before repair is a target of the RTL, reported as met or
@@ -611,6 +705,8 @@ def main():
     say(f"  [{'met' if top['wns'] >= 0 else 'MISSED'}] {name} {top['wns']:+.1f} ps")
     if engine:
         say(f"  [{'met' if engine['wns'] >= 0 else 'MISSED'}] {ENGINE_TOP} {engine['wns']:+.1f} ps")
+    if acl:
+        say(f"  [{'met' if acl['wns'] >= 0 else 'MISSED'}] {ACL_TOP} {acl['wns']:+.1f} ps")
     say()
     say(f"synth summary: {len(failed)} of {len(checks)} checks failed" if failed
         else f"synth summary: all {len(checks)} checks passed")
