@@ -81,7 +81,11 @@ module kt_acl_match
       end else begin
         plan.needed[k] = (k_t1 < (KA_QUOTA_W + 1)'(res_i.issue.quota.q1)) &&
             (k_t1 < (KA_QUOTA_W + 1)'(res_i.leaf1.count));
-        plan.slots[k] = res_i.leaf1.slots[k_t1[KA_QUOTA_W-1:0]];
+        unique case (k_t1[KA_QUOTA_W-1:0])
+          2'd0:    plan.slots[k] = res_i.leaf1.slots[0];
+          2'd1:    plan.slots[k] = res_i.leaf1.slots[1];
+          default: plan.slots[k] = res_i.leaf1.slots[2];
+        endcase
       end
     end
     if (!res_valid_i || (res_i.issue.kind != KT_FRAME_IP)) begin
