@@ -111,8 +111,8 @@ roots are registers of the committed program.
 * A pending rule row is written in any cycle in which the match stage makes no
   read. The match stage counts slot boundaries while the row waits, and after
   63 it asserts ``force_slot`` at the next boundary, so no key issues there and
-  all three reads 17 cycles later are free. The longest wait is 208 cycles,
-  under the specification's 216.
+  all three reads 17 cycles later are free. A row is therefore written at
+  most 208 cycles after it becomes pending, within the specification's 216.
 
 Hazards
 -------
@@ -181,6 +181,8 @@ forced slots at one key per slot in a write       at least one  9 in 2,000
 storm                                                           cycles
 pending node row to memory                        3 cycles      3 cycles
 pending rule row to memory                        216 cycles    208 cycles
+keys issued at a commit's boundary, each with     at least one  40
+the new program
 commit request to commit                          224 cycles    33 cycles
 ================================================  ============  ==============
 

@@ -156,6 +156,7 @@ module tb;
   int          unprog_seen;
   int          forced_seen;
   int          tie_seen;
+  int          commit_issue_seen;  // keys issued at a commit's boundary
   int          max_latency;
   int          max_queue;
   int          issue_stalls;
@@ -348,6 +349,7 @@ module tb;
         if (item.kind == KT_FRAME_NON_IP) non_ip_seen++;
         if (item.kind == KT_FRAME_UNPARSED) unparsed_seen++;
         if (!is_programmed) unprog_seen++;
+        if (commit_done) commit_issue_seen++;
       end
 
       if (!m_avd_tready) begin
@@ -910,13 +912,15 @@ module tb;
     run(1000);
     drain();
 
-    $display("checked %0d verdicts: %0d hits, %0d node errors, %0d NON_IP, %0d UNPARSED, %0d unprogrammed, %0d ties between rules",
-             checked, hits_seen, errors_seen, non_ip_seen, unparsed_seen, unprog_seen, tie_seen);
+    $display("checked %0d verdicts: %0d hits, %0d node errors, %0d NON_IP, %0d UNPARSED, %0d unprogrammed, %0d ties between rules, %0d keys at a commit",
+             checked, hits_seen, errors_seen, non_ip_seen, unparsed_seen, unprog_seen, tie_seen,
+             commit_issue_seen);
     $display("issue to verdict at most %0d cycles; rule row in memory within %0d, node row within %0d, commit within %0d",
              max_latency, max_rule_land, max_node_land, max_commit_wait);
     if (checked < 1000) fail("too few verdicts checked");
     if (hits_seen == 0 || errors_seen == 0) fail("no hit or no node error seen");
     if (tie_seen == 0) fail("no equal priorities among matching candidates");
+    if (commit_issue_seen == 0) fail("no key issued at a commit's boundary");
     if (errors == 0) begin
       $display("PASS");
     end else begin
