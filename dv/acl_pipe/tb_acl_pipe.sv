@@ -727,10 +727,21 @@ module tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // A verdict that never comes fails here instead of hanging the run
   task automatic drain();
+    int waited;
     key_mode = 0;
     ready_percent = 100;
-    while (key_q.size() > 0 || expect_q.size() > 0) @(negedge clk);
+    waited = 0;
+    while ((key_q.size() > 0 || expect_q.size() > 0) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 20000) begin
+      fail($sformatf("%0d keys and %0d verdicts still missing", key_q.size(), expect_q.size()));
+      key_q.delete();
+      expect_q.delete();
+    end
     run(4);
   endtask
 
