@@ -377,3 +377,8 @@ Policer and pacing engine
 =========================
 
 .. include:: policer_units.rst
+
+Prefix and range ACL
+====================
+
+.. include:: acl_units.rst
