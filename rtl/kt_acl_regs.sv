@@ -357,8 +357,10 @@ module kt_acl_regs
       if (sel_rule_slot) begin
         rule_slot_q <= pwdata_i[KA_SLOT_W-1:0];
       end
-      if (sel_rule_word && !sel_rule_last) begin
-        rule_word_q[word_idx] <= pwdata_i;
+      for (int w = 0; w < LastWord; w++) begin
+        if (sel_rule_word && (word_idx == WordIdxW'(w))) begin
+          rule_word_q[w] <= pwdata_i;
+        end
       end
       if (sel_rule_last) begin
         rule_last_q <= pwdata_i[LastWordW-1:0];
@@ -487,8 +489,13 @@ module kt_acl_regs
     if (sel_rule_slot) begin
       rdata[KA_SLOT_W-1:0] = rule_slot_q;
     end
-    if (sel_rule_word) begin
-      rdata = sel_rule_last ? DataW'(rule_last_q) : rule_word_q[word_idx];
+    for (int w = 0; w < LastWord; w++) begin
+      if (sel_rule_word && (word_idx == WordIdxW'(w))) begin
+        rdata = rule_word_q[w];
+      end
+    end
+    if (sel_rule_last) begin
+      rdata[LastWordW-1:0] = rule_last_q;
     end
   end
 
