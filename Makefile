@@ -10,15 +10,17 @@ include $(ROOT)/tools/pnr.mk
 
 TOP_F := $(ROOT)/rtl/kt_top.f
 POL_TOP_F := $(ROOT)/rtl/kt_pol_top.f
+ACL_TOP_F := $(ROOT)/rtl/kt_acl_top.f
 VLT_WAIVERS := $(ROOT)/lint/verilator.vlt
 
 .PHONY: all lint lint-compile format format-check test elab model mutants ci coverage formal
 all: lint test elab
 
 # ---------------------------------------------------------------------------
-# LINT: both shipped builds (RAM on flops for simulation, RAM on macros)
+# LINT: every shipped block in both builds (RAM on flops for simulation, RAM
+# on macros)
 # ---------------------------------------------------------------------------
-lint: format-check lint-pol lint-parser-acl
+lint: format-check lint-pol lint-acl lint-parser-acl
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(TOP_F) --top-module kt_top
 	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(TOP_F) --top-module kt_top
@@ -33,6 +35,15 @@ lint-pol:
 	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F) --top-module kt_pol_top
 	$(SLANG) -q --top kt_pol_top -f $(POL_TOP_F)
 	$(SLANG) -q --top kt_pol_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(POL_TOP_F)
+
+# The prefix and range ACL, kt_acl_top, in the same two builds
+.PHONY: lint-acl
+lint-acl:
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(ACL_TOP_F) --top-module kt_acl_top
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -DKT_MACROS \
+	  $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(ACL_TOP_F) --top-module kt_acl_top
+	$(SLANG) -q --top kt_acl_top -f $(ACL_TOP_F)
+	$(SLANG) -q --top kt_acl_top -DKT_MACROS $(ROOT)/syn/fakeram7_2048x39_bb.v -f $(ACL_TOP_F)
 
 # The parser's full-key build, which the ACL instantiates
 .PHONY: lint-parser-acl
@@ -61,16 +72,20 @@ format-check:
 lint-compile:
 	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(TOP_F) --top-module kt_top
 	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(POL_TOP_F) --top-module kt_pol_top
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style -f $(ACL_TOP_F) --top-module kt_acl_top
 
 # ---------------------------------------------------------------------------
 # ELAB: the design as synthesis reads it
 # ---------------------------------------------------------------------------
-elab: elab-pol elab-parser-acl
+elab: elab-pol elab-acl elab-parser-acl
 	$(ELAB_CMD) --top kt_top -f $(TOP_F)
 
-.PHONY: elab-pol elab-parser-acl
+.PHONY: elab-pol elab-acl elab-parser-acl
 elab-pol:
 	$(ELAB_CMD) --top kt_pol_top -f $(POL_TOP_F)
+
+elab-acl:
+	$(ELAB_CMD) --top kt_acl_top -f $(ACL_TOP_F)
 
 elab-parser-acl:
 	$(ELAB_CMD) --top kt_rx_parser -G FullKey=1 -f $(TOP_F)
