@@ -69,8 +69,11 @@ Units
      - Output FIFOs on ``kt_fifo``. Each record that leaves returns one credit
        to the update pipeline.
    * - kt_regs
-     - APB4 register file, per-bank in-flight counts and commit rules,
-       counters.
+     - Register map on ``kt_apb_completer``, per-bank in-flight counts and
+       commit rules, the TSCALE hold of first beats, counter events.
+   * - kt_apb_completer
+     - APB4 access phase and response, shared by the register files of both
+       blocks, with the bank of 64-bit counters.
 
 Operation timeline
 ==================
@@ -197,6 +200,62 @@ variance, the product and the weight, which the stored format gives exactly.
 A stored, forwarded or exported variance is therefore always normalized, and
 its 16-bit tree code is monotonic.
 
+APB completer
+=============
+
+``kt_apb_completer`` owns what every register file of the project shares:
+the access phase, ``pready_o``, the PSLVERR rules and the counter bank. The
+block around it decodes ``paddr_i`` itself and reports the kind of word it
+found in the same cycle. The completer decodes the counter words from its
+parameters, so the block leaves them out of its own map.
+
+==============  =====  =====================  =================================
+Port            Dir    Width                  Meaning
+==============  =====  =====================  =================================
+hold_i          in     1                      holds the access phase with
+                                              ``pready_o`` low
+mapped_i        in     1                      ``paddr_i`` is a word of the
+                                              block
+read_only_i     in     1                      a write gets PSLVERR
+write_only_i    in     1                      a read gets PSLVERR
+refuse_i        in     1                      the block refuses the access,
+                                              for example a value out of range
+rdata_i         in     32                     read data of the block's word
+access_o        out    1                      the access phase ends at this
+                                              edge
+wr_en_o         out    1                      a write of a block word takes
+                                              effect at this edge
+rd_en_o         out    1                      a read of a block word ends at
+                                              this edge without error
+cnt_add_i       in     NumCounters x CntAddW  amount added to each counter at
+                                              the next edge
+==============  =====  =====================  =================================
+
+The parameters are ``NumCounters``, ``CntAddW``, ``CntBase`` (aligned to a
+power of two that holds all counter words) and ``HoldMax``, the longest hold
+the block may ask for, which an assertion checks.
+
+* ``pready_o`` is high out of reset unless ``hold_i`` is high. Without a hold every
+  access has zero wait states, and an access held in reset completes in the
+  first cycle out of it. ``wr_en_o`` and ``rd_en_o`` pulse only in the cycle
+  that ends the access, so a held write takes effect once.
+* The response is combinational from ``paddr_i`` and the block's decode, as
+  in the register files before, so ``prdata_o`` and ``pslverr_o`` show no
+  extra cycle. ``prdata_o`` is zero outside a read that ends without error.
+* A counter is a low and a high register of 32 bits. The low word adds the
+  increment, and the high word takes the carry in the same cycle from an
+  incrementer that runs beside the low add. The path is one 32-bit add and a
+  select, and no count is ever seen half carried. The latch that pairs the
+  two words is one register for the whole bank.
+* Event logic of other units stays off the adder because the blocks register
+  their counter inputs first, ``kt_regs`` as event bits and ``kt_pol_regs``
+  as its event record.
+
+The ACL's register unit is meant to use ``hold_i`` for a row's last word that
+finds its pending register full and for a COMMIT that waits for older
+lookups, ``write_only_i`` for its staging words, and a counter bank of its
+own.
+
 Storage
 =======
 
@@ -222,6 +281,97 @@ beat at the latest, plus its pipeline), the record queue, the wait for a slot
 (3 cycles), issue to tree input (16 cycles), the tree (8 cycles) and the
 verdict FIFO. The admission limit of four records bounds the queue term.
 Measured figures are in the README.
+
+Full key of the ACL
+===================
+
+The ACL keys its lookups through an instance of ``kt_rx_parser`` with the
+parameter ``FullKey`` set. ``kt_top`` and the engine keep it at its default,
+so their parsers are built as before and leave the new outputs open. With
+``FullKey`` set, the parser pushes a 304-bit key (``kt_full_key_t``) and a
+frame kind (``kt_frame_kind_e``) with ``meta_push_o``, one per frame and in
+frame order, in place of the metadata record. Admission, the pass-through to
+``m_pkt`` and the Ethernet, IP and L4 stages are shared. The record stage
+is left without a reader, and synthesis removes it. The fields of the key and
+the rules for the frame kind and the L4 state belong to the ACL's
+specification.
+
+==============  ============================================  ===================
+Output          With ``FullKey``                              Default
+==============  ============================================  ===================
+meta_push_o     push of the key, at the key's close beat      push of the record
+key_full_o      the key, valid with the push                  zero
+key_kind_o      the frame kind, valid with the push           ``KT_FRAME_NON_IP``
+meta_o          sequence number and port, the rest zero       the record
+meta_set_o      zero                                          the set index
+evt_o           ``rx_pkt``, ``rx_port``, ``rx_stall``, and    every event
+                ``late_keep`` for TKEEP faults after the
+                key's close beat, the rest zero
+==============  ============================================  ===================
+
+Extension-header walk
+---------------------
+
+Extension headers start 40 bytes after the IP header, at byte 54, 58 or 62
+of the frame. Every header is a multiple of 8 bytes long, so we count
+positions in 8-byte slots, with the 56 bytes that the walk may cover as slots
+8 to 14 and the header after them at slot 15. In every beat the slots start
+at lanes 2, 10, 18 and 26, or 6, 14, 22 and 30, depending on the number of
+VLAN tags.
+
+Following the chain one header after the other does not fit in a cycle at
+480 MHz, because a beat can hold four headers and each step is a compare, an
+add and a select. The walk is therefore split into three stages, of which
+only the last depends on the frame's state:
+
+* Slot stage (``kt_rx_ext_walk``, beside the IP stage). For each of the four
+  slot starts of the beat it keeps the first four bytes, the class of the next
+  header they name (options, fragment, TCP or UDP, or the end of the walk), the
+  position after the slot as an options header, whether the fragment offset is
+  zero, and which of the bytes the frame holds.
+* Walk stage (``kt_rx_ext_walk``, beside the L4 stage). For each slot and each
+  class the walk can enter it with, it works out where the walk leaves the
+  beat: at a position in a later beat, decided, or with bytes pending in the
+  next beat. The twelve outcomes are found from slot 3 back to slot 0, so a
+  header that ends inside the beat takes the outcome already found for the
+  slot it leads to.
+* Key record (``kt_rx_key``, beside the record stage). The frame's walk state
+  holds the position and class of the next header, the last next header
+  read and any pending bytes. In each beat it selects one of the twelve
+  outcomes, or passes the beat by, so the loop through the state register is
+  one select wide.
+
+When the slots start at lane 6, slot 3 ends in the next beat. A fragment
+header there waits for its offset, and a TCP or UDP header for its
+destination port, in bytes 0 and 1 of the next beat. The key record also
+holds the address window and, for IPv4, a port window at the offset that the
+IHL gives, both as ``kt_rx_window`` instances on the L4 stage's beat.
+
+Close and push
+--------------
+
+The key closes at the beat that holds the last byte it reads, or at TLAST.
+An IP frame never closes before beat 1, because the addresses end there
+whatever the tags. The push follows the close beat by five cycles, as the
+record's does. The last byte a key can read is frame byte 121 (two tags,
+IPv6, 56 bytes of extension headers, then the ports), so every key closes by
+beat 3, which an assertion checks. TKEEP faults are judged up to the close
+beat, and later ones count as ``late_keep``.
+
+Admission is unchanged. ``AdmitDepth`` bounds the frames accepted and not
+yet pushed, and the ACL sets it from its key queue, as the engine does with
+its record queue.
+
+The number of cycles from the acceptance of a frame's first beat to the push
+of its key, with beats back to back and ``m_pkt`` ready, is measured by
+``make test-parser-acl``:
+
+===============================================================  ======
+Frame                                                            Cycles
+===============================================================  ======
+Two VLAN tags, IPv6, 56 bytes of extension headers, TCP          8
+IPv4 and TCP without options, 60 bytes                           6
+===============================================================  ======
 
 Policer and pacing engine
 =========================

@@ -241,6 +241,17 @@ Verilator (``make test-<unit>-vl``).
        stalling, the admission limit with the FIFO not popped, random
        traffic, and reset in mid-traffic with a frame in the first cycle
        after it.
+   * - parser-acl
+     - The same bench on the ACL's build of the parser, checking the full
+       key and frame kind of every push against a reference key parser in
+       the testbench. It adds hand-worked cases of each IPv6 extension
+       header alone, chains at 56 bytes and past them, fragments of both
+       versions (first, non-first, at a beat edge, with a reserved byte),
+       one to three tags, non-IP frames, headers that cannot be keyed,
+       TKEEP faults before and after the close beat, every cut of four deep
+       stacks byte by byte, and random extension-header chains. It prints
+       the cycles from first beat to push of the deepest stack and of an
+       IPv4 TCP frame.
    * - pipe
      - Update pipeline, flow table and scanner against a serial C++ model,
        at full size and at four sets by two ways. The scenarios cover the
@@ -263,8 +274,19 @@ Verilator (``make test-<unit>-vl``).
        reset in traffic.
    * - regs
      - Register file against a model of the register map: held accesses,
-       PSLVERR rules, bank and in-flight rules, counters with their wrap,
-       the first-beat hold of TSCALE writes, and random accesses.
+       PSLVERR rules, bank and in-flight rules, the first-beat hold of
+       TSCALE writes, and random accesses. The 64-bit counters are read in
+       the cycle of an increment, carried into the high word between the two
+       reads of one count, preset near 2^64 and wrapped, and written in the
+       cycle of an increment.
+   * - apb
+     - The APB completer and its counter bank (``make test-apb``), behind a
+       small register block of every access kind and three counters with
+       5-bit increments, against a model: zero wait states, held access
+       phases of 0 to 6 cycles, PSLVERR for unmapped, read-only and
+       write-only words, refused writes and partial strobes, the counter
+       rules of the specification, reset with an access held over it, and
+       random accesses under random increments.
 
 Formal and model checking
 =========================
@@ -379,6 +401,11 @@ one by one.
        flushing, commit and node write while the shadow bank is busy. A
        commit with the active bank busy, a commit in the cycle of a first
        beat, and an access in the first cycle after reset.
+   * - Counters
+     - Carried by ``kt_apb_completer``: a carry into a high word, a low-word
+       read and a low-word write in the cycle of an increment of that
+       counter, a high-word write, and a held access phase, which only the
+       completer's own testbench reaches.
    * - Backpressure and reset
      - ``m_pkt`` held, ``m_pkt`` held with a frame half through, all three
        outputs held at once, the input stalled, issue waiting for a verdict
@@ -697,7 +724,7 @@ in its own process without writing coverage, so the bound module
 the target fails unless there is one for every test. The engine's files
 (``kt_pol_*.sv``) are reported in a table of their own, and each of them must
 reach 90 % of lines and of branches. The files the engine shares with
-``kt_top`` (the parser, FIFOs, RAM and reset synchronizer) count with
+``kt_top`` (the parser, FIFOs, RAM, reset synchronizer and APB completer) count with
 ``kt_top``, and the engine's tests add to their figures.
 
 Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:

@@ -156,6 +156,7 @@ module tb;
   int          unprog_seen;
   int          forced_seen;
   int          tie_seen;
+  int          commit_issue_seen;  // keys issued at a commit's boundary
   int          max_latency;
   int          max_queue;
   int          issue_stalls;
@@ -348,6 +349,7 @@ module tb;
         if (item.kind == KT_FRAME_NON_IP) non_ip_seen++;
         if (item.kind == KT_FRAME_UNPARSED) unparsed_seen++;
         if (!is_programmed) unprog_seen++;
+        if (commit_done) commit_issue_seen++;
       end
 
       if (!m_avd_tready) begin
@@ -725,10 +727,21 @@ module tb;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // A verdict that never comes fails here instead of hanging the run
   task automatic drain();
+    int waited;
     key_mode = 0;
     ready_percent = 100;
-    while (key_q.size() > 0 || expect_q.size() > 0) @(negedge clk);
+    waited = 0;
+    while ((key_q.size() > 0 || expect_q.size() > 0) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 20000) begin
+      fail($sformatf("%0d keys and %0d verdicts still missing", key_q.size(), expect_q.size()));
+      key_q.delete();
+      expect_q.delete();
+    end
     run(4);
   endtask
 
@@ -910,13 +923,15 @@ module tb;
     run(1000);
     drain();
 
-    $display("checked %0d verdicts: %0d hits, %0d node errors, %0d NON_IP, %0d UNPARSED, %0d unprogrammed, %0d ties between rules",
-             checked, hits_seen, errors_seen, non_ip_seen, unparsed_seen, unprog_seen, tie_seen);
+    $display("checked %0d verdicts: %0d hits, %0d node errors, %0d NON_IP, %0d UNPARSED, %0d unprogrammed, %0d ties between rules, %0d keys at a commit",
+             checked, hits_seen, errors_seen, non_ip_seen, unparsed_seen, unprog_seen, tie_seen,
+             commit_issue_seen);
     $display("issue to verdict at most %0d cycles; rule row in memory within %0d, node row within %0d, commit within %0d",
              max_latency, max_rule_land, max_node_land, max_commit_wait);
     if (checked < 1000) fail("too few verdicts checked");
     if (hits_seen == 0 || errors_seen == 0) fail("no hit or no node error seen");
     if (tie_seen == 0) fail("no equal priorities among matching candidates");
+    if (commit_issue_seen == 0) fail("no key issued at a commit's boundary");
     if (errors == 0) begin
       $display("PASS");
     end else begin
