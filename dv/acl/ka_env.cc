@@ -7,6 +7,7 @@
 #include "Vkt_acl_top.h"
 #include "kt_acl_regs.h"
 #include "verilated.h"
+#include "verilated_syms.h"
 #include "verilated_vpi.h"
 
 namespace ka_tb {
@@ -125,6 +126,7 @@ Env::Env(const Options &options)
   context_ = harness::new_context(rng_);
   dut_ = std::make_unique<Vkt_acl_top>(context_.get(), "tb");
   apb_ = std::make_unique<ApbPort>();
+  trace_ = std::getenv("KA_TRACE") != nullptr;
 
   context_->assertOn(false);
   dut_->clk_i = 0;
@@ -192,6 +194,7 @@ void Env::release_reset() {
   last_generation_ = -1;
   counts_ = {};
   rule_rows_ = 0;
+  stalls_ = 0;
   // Rows written before the reset may or may not be in memory, and a pending
   // one may be lost, so the image keeps none of them
   for (auto &level : image_.nodes) std::fill(level.begin(), level.end(), -1);
@@ -317,18 +320,19 @@ namespace {
 
 constexpr unsigned kRowBits = 39;
 
-void find_memories(vpiHandle scope, std::vector<vpiHandle> &found) {
-  vpiHandle modules = vpi_iterate(vpiModule, scope);
-  if (!modules) return;
-  while (vpiHandle module = vpi_scan(modules)) {
-    if (vpiHandle vars = vpi_iterate(vpiReg, module)) {
-      while (vpiHandle var = vpi_scan(vars)) {
-        if (vpi_get(vpiSize, var) != int(ka::kNodes)) continue;
-        vpiHandle element = vpi_handle_by_index(var, 0);
-        if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(var);
-      }
+// Public arrays of 2,048 rows of 39 bits in every scope, generate scopes
+// included, which VPI's module iteration does not reach
+void find_memories(VerilatedContext &context, std::vector<vpiHandle> &found) {
+  for (const auto &entry : *context.scopeNameMap()) {
+    const VerilatedScope *scope = entry.second;
+    if (!scope->varsp()) continue;
+    for (const auto &var : *scope->varsp()) {
+      const std::string name = std::string(scope->name()) + "." + var.first;
+      vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8 *>(name.c_str()), nullptr);
+      if (!handle || vpi_get(vpiSize, handle) != int(ka::kNodes)) continue;
+      vpiHandle element = vpi_handle_by_index(handle, 0);
+      if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(handle);
     }
-    find_memories(module, found);
   }
 }
 
@@ -346,7 +350,7 @@ uint64_t row_of(vpiHandle memory, unsigned index) {
 void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
   if (level_memories_.empty()) {
     std::vector<vpiHandle> candidates;
-    find_memories(nullptr, candidates);
+    find_memories(*context_, candidates);
     if (candidates.empty()) throw Abort{"backdoor: no public 2,048 x 39 storage found in the RAM wrappers"};
     // A distinct leaf at the last index of each level, written over APB
     level_memories_.assign(ka::kLevels + 1, nullptr);
@@ -395,7 +399,7 @@ void Env::check_counters() {
   if (!expect(traffic_idle() && apb_idle(), "counters read with traffic or APB accesses in flight")) return;
   step(kSettleCycles);
   std::array<uint64_t, KA_COUNTERS> want = counts_;
-  want[KA_CNT_IN_STALLS] = figures_.in_stalls;
+  want[KA_CNT_IN_STALLS] = stalls_;
   want[KA_CNT_COMMITS] = generations_.commits();
   for (unsigned i = 0; i < KA_COUNTERS; ++i) {
     const uint64_t value = read_counter(i);
@@ -572,6 +576,7 @@ void Env::sample() {
   // s_pkt
   const bool ready = dut.s_pkt_tready_o;
   if (valid_ && !ready && released) {
+    ++stalls_;
     ++figures_.in_stalls;
     figures_.mid_frame_stalls += in_frame_;
   }
@@ -593,7 +598,10 @@ void Env::sample() {
       figures_.last_accept = cycle_;
     }
     const bool legal = beat_.last ? beat_.keep != 0 && (beat_.keep & (beat_.keep + 1)) == 0 : beat_.keep == 0xFFFFFFFFu;
-    if (!legal && frame_fault_ < 0) frame_fault_ = int(frame_beats_);
+    if (!legal && frame_fault_ < 0) {
+      frame_fault_ = int(frame_beats_);
+      fault_keep_ = beat_.keep;
+    }
     ++frame_beats_;
     const unsigned lanes = beat_.last ? kept_lanes(beat_.keep) : 32;
     for (unsigned lane = 0; lane < lanes; ++lane)
@@ -601,6 +609,13 @@ void Env::sample() {
     if (beat_.last) {
       Expected &want = expected_.back();
       const ka::Key key = ka::frame_key(frame_bytes_, frame_fault_, frame_user_, frame_port_mode_);
+      if (trace_) {
+        std::printf("trace: cycle %llu packet %llu: %zu bytes, fault on beat %d (keep 0x%08x), key %s\n  ",
+                    (unsigned long long)cycle_, (unsigned long long)want.index, frame_bytes_.size(), frame_fault_,
+                    frame_fault_ >= 0 ? fault_keep_ : 0u, key.text().c_str());
+        for (size_t i = 0; i < frame_bytes_.size() && i < 128; ++i) std::printf("%02x", frame_bytes_[i]);
+        std::printf("\n");
+      }
       if (want.checked) {
         if (!(key == want.key))
           error("packet %llu: verdict left before its key's bytes, keyed as %s, the whole frame keys as %s",

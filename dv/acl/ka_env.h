@@ -196,6 +196,7 @@ class Env : public harness::Log {
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 4000000;
+  bool trace_ = false;  // KA_TRACE set: every frame and verdict printed
 
   // reset
   bool rst_n_ = false;
@@ -219,6 +220,7 @@ class Env : public harness::Log {
   uint8_t frame_user_ = 0;
   unsigned frame_beats_ = 0;
   int frame_fault_ = -1;
+  uint32_t fault_keep_ = 0;
   bool frame_port_mode_ = false;
   std::deque<Expected> expected_;
   std::deque<Source::Beat> pkt_expected_;
@@ -227,6 +229,7 @@ class Env : public harness::Log {
   std::vector<ka::Verdict> verdict_log_;
   std::array<uint64_t, 9> counts_{};  // counter events seen at the ports
   uint64_t rule_rows_ = 0;            // rule rows accepted since reset
+  uint64_t stalls_ = 0;               // input stall cycles since reset
 
   // sinks
   Ready ready_pkt_;

@@ -180,6 +180,8 @@ KA_TEST(registers, acl_apb_after_reset) {
     const uint32_t miss = env.posted(second).data;
     env.expect(miss == (write_first ? 0x3Cu : 0u), "MISS_ACTION reads 0x%02x after the first access", miss);
   }
+  env.reset();
+  env.step(2);
   check_reset_values(env);
 }
 
