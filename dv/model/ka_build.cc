@@ -12,6 +12,7 @@ constexpr unsigned kDestinationPortChunk = 2;
 constexpr unsigned kSourceChunk = 3;
 constexpr unsigned kDestinationChunk = 11;
 constexpr unsigned kChunkBits = 16;
+constexpr unsigned kNarrowCut = 2;  // chunk bits of a cut where few rules remain
 
 // Keys that reach a node: fixed bits of each address, and a top-bit prefix
 // of each L4 port
@@ -148,7 +149,7 @@ class Compiler {
     if (inside.size() <= options_.quota[tree]) return leaf(inside);
     if (level + 1 > kLevels) throw Failure{"deeper than level 7"};
 
-    const Cut cut = choose(region, inside);
+    const Cut cut = choose(region, inside, spread_width(inside.size(), options_.quota[tree]));
     if (!cut.found) throw Failure{"rules that no cut separates"};
     Node inner;
     inner.leaf = false;
@@ -187,10 +188,22 @@ class Compiler {
  private:
   // The highest address bit on which the rules disagree, else the highest
   // that some rules fix and others leave open, else a port range edge
-  Cut choose(const Region &given, const std::vector<size_t> &inside) const {
+  // Bits enough for the rules to spread over the children at the quota
+  unsigned spread_width(size_t count, unsigned quota) const {
+    unsigned width = std::min(options_.max_width, kNarrowCut);
+    while (width < options_.max_width && (size_t(std::max(1u, quota)) << width) < count) ++width;
+    return width;
+  }
+
+  // Cuts in this order: address bits the rules disagree on, chunk 0 fields
+  // they disagree on, address bits some rules fix and others leave open,
+  // port range ends inside the region, chunk 0 fields they all fix alike,
+  // then address bits they all fix alike, so that a covering rule appears
+  Cut choose(const Region &given, const std::vector<size_t> &inside, unsigned wanted) const {
     const Region region = effective(given);
-    Cut best;
-    unsigned best_rank = 0;
+    std::array<Address, 2> disagree;
+    std::array<Address, 2> partial;
+    std::array<Address, 2> fixed;
     for (unsigned which = 0; which < 2; ++which) {
       Address ones;
       Address zeros;
@@ -202,56 +215,72 @@ class Compiler {
         zeros = zeros | (open & ~rule_value(rule, which));
         all = all & rule_mask(rule, which);
       }
-      const Address disagree = ones & zeros;
-      const Address partial = (ones | zeros) & ~all & ~region.mask[which];
-      for (unsigned rank : {2u, 1u}) {
-        const int top = highest_bit(rank == 2 ? disagree : partial);
-        if (top < 0 || rank < best_rank || (rank == best_rank && best.dimension < 2)) continue;
-        const unsigned in_chunk = unsigned(top) % kChunkBits;
-        Cut cut;
-        cut.found = true;
-        cut.dimension = which;
-        cut.top = top;
-        cut.chunk = (which ? kDestinationChunk : kSourceChunk) + (127 - unsigned(top)) / kChunkBits;
-        cut.width = std::min(options_.max_width, in_chunk + 1);
-        cut.shift = in_chunk + 1 - cut.width;
-        if (rank > best_rank) {
-          best = cut;
-          best_rank = rank;
-        }
-        break;
-      }
+      disagree[which] = ones & zeros;
+      partial[which] = (ones | zeros) & ~all & ~region.mask[which];
+      fixed[which] = (ones | zeros) & ~region.mask[which];
     }
-    if (best.found && best_rank == 2) return best;
 
-    // A field of chunk 0 that some rule fixes and the region leaves open
-    unsigned most = 0;
-    Cut head;
+    Cut cut = address_cut(disagree, wanted);
+    if (!cut.found) cut = head_cut(region, inside, wanted, true);
+    if (!cut.found) cut = address_cut(partial, wanted);
+    if (!cut.found) cut = port_cut(region, inside, wanted);
+    if (!cut.found) cut = head_cut(region, inside, wanted, false);
+    if (!cut.found) cut = address_cut(fixed, wanted);
+    return cut;
+  }
+
+  // From the highest of the bits, in the address with the higher one
+  static Cut address_cut(const std::array<Address, 2> &bits, unsigned wanted) {
+    Cut cut;
+    for (unsigned which = 0; which < 2; ++which) {
+      const int top = highest_bit(bits[which]);
+      if (top < 0 || top <= cut.top) continue;
+      const unsigned in_chunk = unsigned(top) % kChunkBits;
+      cut.found = true;
+      cut.dimension = which;
+      cut.top = top;
+      cut.chunk = (which ? kDestinationChunk : kSourceChunk) + (127 - unsigned(top)) / kChunkBits;
+      cut.width = std::min(wanted, in_chunk + 1);
+      cut.shift = in_chunk + 1 - cut.width;
+    }
+    return cut;
+  }
+
+  // A chunk 0 field that the region leaves open and the rules constrain:
+  // differently when `differ`, else alike
+  Cut head_cut(const Region &region, const std::vector<size_t> &inside, unsigned wanted, bool differ) const {
+    Cut cut;
+    size_t most = 0;
     for (const HeadField &field : {kVersion, kState, kPort, kProto}) {
       const unsigned open = ~head_bits(region.head_mask, field) & ((1u << field.width) - 1);
       if (!open) continue;
-      unsigned count = 0;
+      std::vector<int> kinds;
+      size_t constrained = 0;
       for (size_t index : inside) {
         const Rule &rule = rules_[index];
-        if (field.shift == kVersion.shift) count += rule.versions != (kVersionIpv4 | kVersionIpv6);
-        if (field.shift == kState.shift) count += (rule.l4_states & kL4Any) != kL4Any;
-        if (field.shift == kPort.shift) count += (rule.port_mask & kPortsAny) != kPortsAny;
-        if (field.shift == kProto.shift) count += !rule.any_protocol;
+        int kind = -1;  // no constraint
+        if (field.shift == kVersion.shift && (rule.versions & 3) != 3) kind = rule.versions & 3;
+        if (field.shift == kState.shift && (rule.l4_states & kL4Any) != kL4Any) kind = rule.l4_states & kL4Any;
+        if (field.shift == kPort.shift && (rule.port_mask & kPortsAny) != kPortsAny) kind = rule.port_mask & kPortsAny;
+        if (field.shift == kProto.shift && !rule.any_protocol) kind = rule.protocol;
+        constrained += kind >= 0;
+        if (std::find(kinds.begin(), kinds.end(), kind) == kinds.end()) kinds.push_back(kind);
       }
-      if (count <= most) continue;
-      most = count;
-      // The highest open bits of the field
+      if (constrained == 0 || (differ ? kinds.size() < 2 : kinds.size() != 1) || constrained <= most) continue;
+      most = constrained;
       const unsigned top = field.shift + 31 - unsigned(__builtin_clz(open));
-      head.found = true;
-      head.dimension = 4;
-      head.chunk = 0;
-      head.width = std::min(options_.max_width, top - field.shift + 1);
-      head.shift = top + 1 - head.width;
+      cut.found = true;
+      cut.dimension = 4;
+      cut.chunk = 0;
+      cut.width = std::min(wanted, top - field.shift + 1);
+      cut.shift = top + 1 - cut.width;
     }
-    if (head.found) return head;
-    if (best.found) return best;
+    return cut;
+  }
 
-    // Port ranges with an end inside the region's interval
+  // Port ranges with an end inside the region's interval
+  Cut port_cut(const Region &region, const std::vector<size_t> &inside, unsigned wanted) const {
+    Cut cut;
     for (unsigned which = 0; which < 2; ++which) {
       if (region.port_length[which] >= kChunkBits) continue;
       const uint16_t low = port_low(region, which);
@@ -266,32 +295,14 @@ class Compiler {
       }
       if (!edge) continue;
       const unsigned remaining = kChunkBits - region.port_length[which];
-      Cut cut;
       cut.found = true;
       cut.dimension = 2 + which;
       cut.chunk = which ? kDestinationPortChunk : kSourcePortChunk;
-      cut.width = std::min(options_.max_width, remaining);
+      cut.width = std::min(wanted, remaining);
       cut.shift = remaining - cut.width;
       return cut;
     }
-    if (best.found) return best;
-
-    // Bits that every rule fixes alike, so that a covering rule can be found
-    for (unsigned which = 0; which < 2; ++which) {
-      Address fixed;
-      for (size_t index : inside) fixed = fixed | (rule_mask(rules_[index], which) & ~region.mask[which]);
-      const int top = highest_bit(fixed);
-      if (top < 0) continue;
-      const unsigned in_chunk = unsigned(top) % kChunkBits;
-      best.found = true;
-      best.dimension = which;
-      best.top = top;
-      best.chunk = (which ? kDestinationChunk : kSourceChunk) + (127 - unsigned(top)) / kChunkBits;
-      best.width = std::min(options_.max_width, in_chunk + 1);
-      best.shift = in_chunk + 1 - best.width;
-      break;
-    }
-    return best;
+    return cut;
   }
 
   Node leaf(const std::vector<size_t> &inside) {

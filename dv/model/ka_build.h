@@ -39,7 +39,7 @@ struct Built {
 
 struct Options {
   unsigned arena = 0;     // 0 or 1: which half of every level and of the rule slots
-  unsigned max_width = 4;  // chunk bits per cut
+  unsigned max_width = 8;  // chunk bits per cut at most, fewer where few rules remain
   bool two_trees = true;
   std::array<uint8_t, 2> quota{2, 1};
 };
