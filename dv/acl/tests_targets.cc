@@ -6,6 +6,7 @@ namespace ka_tb {
 namespace {
 
 constexpr unsigned kLatencyTarget = 64;
+constexpr size_t kDeepEvery = 12;  // one deepest stack among this many frames
 constexpr size_t kLineRateFrames = 20000;
 constexpr unsigned kDeepLevels = 7;  // cuts of one bit below the root
 constexpr unsigned kTree1Offset = 512;  // T1 below the upper half, which the firewall set takes
@@ -211,8 +212,10 @@ KA_TEST(targets, acl_latency_deepest) {
   ka::RuleList rules = ka::gen::generate(ka::gen::Kind::acl_like, 3, rng());
   const ka::Program program = program_of(rules, {1, 2, 3});
   env.load(ka::build::root_leaf(rules, 0), program);
-  std::vector<Frame> frames;
-  for (unsigned i = 0; i < 3000; ++i) frames.push_back(deepest_frame(rng, i % 2));
+  // Deepest stacks among back-to-back 64-byte frames, which fill every issue
+  // slot and queue keys up to the admission limit
+  std::vector<Frame> frames = small_frames(rng, 6000);
+  for (size_t i = 0; i < frames.size(); i += kDeepEvery) frames[i] = deepest_frame(rng, (i / kDeepEvery) % 2);
   full_flow(env);
   env.clear_figures();
   env.send(frames);
@@ -223,8 +226,10 @@ KA_TEST(targets, acl_latency_deepest) {
   }
   env.drain(1000000);
   const uint64_t forced = env.read_counter(KA_CNT_FORCED_SLOTS);
-  env.figure("deepest stacks back to back: verdict latency max", double(env.figures().latency_max), "cycles");
+  env.figure("deepest stacks among back-to-back frames: verdict latency max", double(env.figures().latency_max),
+             "cycles");
   env.figure("forced write slots", double(forced));
+  env.figure("first beats, mean spacing", double(env.figures().last_accept - env.figures().first_accept) / double(frames.size()), "cycles");
   env.expect(env.figures().latency_max <= kLatencyTarget, "verdict latency %llu cycles above %u",
              (unsigned long long)env.figures().latency_max, kLatencyTarget);
   env.expect(forced > 0, "no forced write slot happened, so the case was not reached");
