@@ -3,11 +3,11 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 
 #include "Vkt_acl_top.h"
 #include "kt_acl_regs.h"
 #include "verilated.h"
-#include "verilated_syms.h"
 #include "verilated_vpi.h"
 
 namespace ka_tb {
@@ -320,18 +320,23 @@ namespace {
 
 constexpr unsigned kRowBits = 39;
 
-// Public arrays of 2,048 rows of 39 bits in every scope, generate scopes
-// included, which VPI's module iteration does not reach
-void find_memories(VerilatedContext &context, std::vector<vpiHandle> &found) {
-  for (const auto &entry : *context.scopeNameMap()) {
-    const VerilatedScope *scope = entry.second;
-    if (!scope->varsp()) continue;
-    for (const auto &var : *scope->varsp()) {
-      const std::string name = std::string(scope->name()) + "." + var.first;
-      vpiHandle handle = vpi_handle_by_name(const_cast<PLI_BYTE8 *>(name.c_str()), nullptr);
-      if (!handle || vpi_get(vpiSize, handle) != int(ka::kNodes)) continue;
-      vpiHandle element = vpi_handle_by_index(handle, 0);
-      if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(handle);
+// Public arrays of 2,048 rows of 39 bits in every scope below `scope`.
+// Generate scopes are reached as internal scopes.
+void find_memories(vpiHandle scope, std::set<std::string> &seen, std::vector<vpiHandle> &found) {
+  for (PLI_INT32 kind : {vpiModule, vpiInternalScope}) {
+    vpiHandle children = vpi_iterate(kind, scope);
+    if (!children) continue;
+    while (vpiHandle child = vpi_scan(children)) {
+      const char *name = vpi_get_str(vpiFullName, child);
+      if (!name || !seen.insert(name).second) continue;
+      if (vpiHandle vars = vpi_iterate(vpiReg, child)) {
+        while (vpiHandle var = vpi_scan(vars)) {
+          if (vpi_get(vpiSize, var) != int(ka::kNodes)) continue;
+          vpiHandle element = vpi_handle_by_index(var, 0);
+          if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(var);
+        }
+      }
+      find_memories(child, seen, found);
     }
   }
 }
@@ -350,7 +355,8 @@ uint64_t row_of(vpiHandle memory, unsigned index) {
 void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
   if (level_memories_.empty()) {
     std::vector<vpiHandle> candidates;
-    find_memories(*context_, candidates);
+    std::set<std::string> seen;
+    find_memories(nullptr, seen, candidates);
     if (candidates.empty()) throw Abort{"backdoor: no public 2,048 x 39 storage found in the RAM wrappers"};
     // A distinct leaf at the last index of each level, written over APB
     level_memories_.assign(ka::kLevels + 1, nullptr);

@@ -354,6 +354,7 @@ KA_TEST(rules, acl_keep_faults) {
     spec.dport = uint16_t(rng() % 64);
     spec.vlans.assign(rng() % 3, 0x8100);
     if (spec.ipv6 && rng() % 2) spec.extensions = {{60, 8 * unsigned(1 + rng() % 6), 0}};
+    if (!spec.ipv6 && rng() % 2) spec.ihl = 6 + unsigned(rng() % 10);
     spec.payload = unsigned(rng() % 300);
     Frame frame = frame_of(spec);
     frame.keep_beat = int(rng() % std::min<unsigned>(frame.beats(), 6));
