@@ -85,8 +85,9 @@ KA_TEST(rules, acl_two_trees) {
   std::mt19937_64 &rng = env.rng();
   Programs programs(env);
   random_flow_control(env);
-  for (ka::gen::Kind kind : ka::gen::kinds()) {
-    const Compiled compiled = compile_kind(kind, 48, rng(), programs.next_arena());
+  for (unsigned round = 0; round < 2 * ka::gen::kinds().size(); ++round) {
+    const ka::gen::Kind kind = ka::gen::kinds()[round % ka::gen::kinds().size()];
+    const Compiled compiled = compile_kind(kind, 64, rng(), programs.next_arena());
     env.note("%s: %zu rules, %zu node rows, depth %u", ka::gen::kind_name(kind), compiled.rules.size(),
              compiled.built.nodes.size(), compiled.built.depth);
     std::vector<Frame> frames = edge_frames(compiled.rules, rng, 1500);
@@ -136,7 +137,7 @@ KA_TEST(rules, acl_firewall) {
 KA_TEST(rules, acl_random) {
   std::mt19937_64 &rng = env.rng();
   Programs programs(env);
-  for (unsigned round = 0; round < 10; ++round) {
+  for (unsigned round = 0; round < 30; ++round) {
     const ka::gen::Kind kind = ka::gen::kinds()[rng() % ka::gen::kinds().size()];
     const Compiled compiled = compile_kind(kind, 8 + unsigned(rng() % 56), rng(), programs.next_arena());
     std::vector<Frame> frames = edge_frames(compiled.rules, rng, 600);
@@ -159,7 +160,7 @@ KA_TEST(rules, acl_adversarial) {
   std::mt19937_64 &rng = env.rng();
   Programs programs(env);
   random_flow_control(env);
-  for (unsigned round = 0; round < 8; ++round) {
+  for (unsigned round = 0; round < 24; ++round) {
     const Compiled compiled =
         compile_kind(ka::gen::Kind::random_fields, 6 + unsigned(rng() % 20), rng(), programs.next_arena());
     std::vector<Frame> frames = edge_frames(compiled.rules, rng, 800);

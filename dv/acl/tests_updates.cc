@@ -179,7 +179,7 @@ KA_TEST(updates, acl_update_storm) {
   env.source().set_pacing(Pacing::line_rate, 0, env.cycle());
   env.clear_figures();
   unsigned arena = 0;
-  for (unsigned round = 0; round < 8; ++round) {
+  for (unsigned round = 0; round < 20; ++round) {
     const Compiled compiled = compile_kind(ka::gen::kinds()[round % ka::gen::kinds().size()], 24, rng(), arena);
     const ka::Program program = program_of(compiled.rules, {uint8_t(rng()), uint8_t(rng()), uint8_t(rng())});
     std::vector<Frame> frames = edge_frames(compiled.rules, rng, 400);
@@ -238,7 +238,7 @@ KA_TEST(updates, acl_reset_traffic) {
   const ka::Program program = program_of(compiled.rules, {1, 2, 3});
   std::vector<Frame> frames = edge_frames(compiled.rules, rng, 600);
   check_program(env, compiled.built, program, frames);
-  for (unsigned round = 0; round < 8; ++round) {
+  for (unsigned round = 0; round < 16; ++round) {
     env.load(compiled.built, program);
     random_flow_control(env);
     env.send(frames);
