@@ -499,6 +499,10 @@ bool Env::apb_sample() {
       error("COMMIT written without a reference program");
     } else {
       generations_.commit(posted->second.first, posted->second.second);
+      if (trace_) {
+        std::printf("trace: cycle %llu commit of generation %u\n", (unsigned long long)cycle_, generations_.current());
+        for (const ka::Rule &rule : posted->second.first.rules) std::printf("  %s\n", ka::rule_text(rule).c_str());
+      }
       commits_posted_.erase(posted);
     }
   }

@@ -187,10 +187,18 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
       return key;
     }
 
-    // A fragment header is always 8 bytes; its offset needs bytes 2 and 3
+    // A header that starts at byte 56 or past the frame's end is not read
+    if (walked >= kExtLimit || received < header + 1) {
+      key.l4 = L4State::unknown;
+      return key;
+    }
+
+    // Its Next Header field is read, so it is the protocol from here on. A
+    // fragment header is always 8 bytes, and its offset needs bytes 2 and 3.
+    key.proto = frame[header];
     const bool fragment = next == 44;
     const size_t needed = fragment ? 4 : 2;
-    if (walked >= kExtLimit || received < header + needed) {
+    if (received < header + needed) {
       key.l4 = L4State::unknown;
       return key;
     }
@@ -199,12 +207,11 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
       key.l4 = L4State::unknown;
       return key;
     }
-    next = frame[header];
     if (fragment && (be16(frame, header + 2) >> 3) != 0) {
-      key.proto = next;
       key.l4 = L4State::absent;
       return key;
     }
+    next = frame[header];
     walked += length;
   }
 }

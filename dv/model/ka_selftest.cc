@@ -444,11 +444,14 @@ void test_keys() {
   want[1] = 0;
   want[2] = 0;
   expect_chunks(frame_key(past_limit, -1, 0, true), want, "64 bytes of extension headers");
-  // 48 bytes of hop-by-hop, then 16 of destination options running past byte 56
+  // 48 bytes of hop-by-hop, then 16 of destination options running past byte
+  // 56, whose Next Header field (6) is the last one read
   const std::string hbh48 = "3c05 0104" + std::string(88, '0');
   const std::string dst16 = "0601 010c" + std::string(24, '0');
   const auto across = padded(hex(kMacs + "86dd" + ipv6_header("00", 84) + hbh48 + dst16 + kTcpPorts));
-  expect_chunks(frame_key(across, -1, 0, true), want, "a header across byte 56");
+  auto across_want = want;
+  across_want[0] = 0x1406;
+  expect_chunks(frame_key(across, -1, 0, true), across_want, "a header across byte 56");
   // ICMPv6 behind one header: absent with next header 58
   const auto icmp6 = padded(hex(kMacs + "86dd" + ipv6_header("3c", 16) + options8("3a") + "8000 0000 0000 0000"));
   want = ipv6_want;
@@ -464,10 +467,13 @@ void test_keys() {
   want[1] = 0;
   want[2] = 0;
   expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut inside the ports");
-  // Cut inside the walk: unknown with the last next header read
+  // Cut inside the walk: unknown with the last next header read, that of the
+  // header cut short once its first byte arrived, else the one naming it
   short6.assign(frame6.begin(), frame6.begin() + 14 + 40 + 1);
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after the first byte of an extension header");
+  short6.assign(frame6.begin(), frame6.begin() + 14 + 40);
   want[0] = 0x143C;
-  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut inside an extension header");
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut before an extension header");
   short6.assign(frame6.begin(), frame6.begin() + 14 + 39);
   expect_equal(unsigned(frame_key(short6, -1, 0, true).kind), unsigned(FrameKind::unparsed),
                "IPv6 cut before the end of the destination address");

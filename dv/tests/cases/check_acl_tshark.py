@@ -108,20 +108,27 @@ def expected_key(record):
         seen[layer] += 1
         if walked >= EXT_LIMIT:
             return dict(key, proto=next_header, l4="unknown")
-        fields = [layer + ".nxt", "ipv6.fraghdr.offset" if layer == "ipv6.fraghdr" else layer + ".len_oct"]
-        if any(len(record[field]) <= index for field in fields):
-            # The frame ends inside this header
-            return dict(key, proto=next_header, l4="unknown")
+        # Once a header's Next Header field is read, it is the protocol.
+        # tshark gives no field of a header cut short, so such a frame is not compared.
+        if len(record[layer + ".nxt"]) <= index:
+            return dict(key, proto=next_header, l4="unknown") if length <= ip + 40 + walked else None
+        following = number(record[layer + ".nxt"][index])
+        length_field = "ipv6.fraghdr.offset" if layer == "ipv6.fraghdr" else layer + ".len_oct"
+        if len(record[length_field]) <= index:
+            return dict(key, proto=following, l4="unknown")
         size = 8 if layer == "ipv6.fraghdr" else number(record[layer + ".len_oct"][index])
         if walked + size > EXT_LIMIT:
-            return dict(key, proto=next_header, l4="unknown")
-        following = number(record[layer + ".nxt"][index])
+            return dict(key, proto=following, l4="unknown")
         if layer == "ipv6.fraghdr" and number(record["ipv6.fraghdr.offset"][index]) != 0:
             return dict(key, proto=following, l4="absent")
         next_header = following
         walked += size
     if next_header in EXTENSIONS.values():
-        # tshark stopped inside the chain, so the walk did not end
+        # tshark stopped inside the chain, so the walk did not end. A header
+        # that started inside the frame and the first 56 bytes had its Next
+        # Header field read, which tshark does not give.
+        if walked < EXT_LIMIT and length > ip + 40 + walked:
+            return None
         return dict(key, proto=next_header, l4="unknown")
     key["proto"] = next_header
     if next_header not in (6, 17):
@@ -188,7 +195,7 @@ def main():
         summary = ", ".join(f"{name} {count}" for name, count in sorted(counts.items()))
         print(f"{os.path.basename(path)}: {compared} frames ({summary}), {len(problems)} mismatches")
         if skipped:
-            print(f"  not compared, tshark gives no addresses: {', '.join(skipped)}")
+            print(f"  not compared, tshark decodes no field the key needs: {', '.join(skipped)}")
         for problem in problems[:10]:
             print(f"  {problem}")
         failures += len(problems)
