@@ -222,11 +222,44 @@ class Compiler {
 
     Cut cut = address_cut(disagree, wanted);
     if (!cut.found) cut = head_cut(region, inside, wanted, true);
+    if (!cut.found) cut = cover_cut(region, rules_[inside.front()]);
     if (!cut.found) cut = address_cut(partial, wanted);
     if (!cut.found) cut = port_cut(region, inside, wanted);
     if (!cut.found) cut = head_cut(region, inside, wanted, false);
-    if (!cut.found) cut = address_cut(fixed, wanted);
+    // Every bit of a covering rule must be fixed, so these cuts go wide
+    if (!cut.found) cut = address_cut(fixed, options_.max_width);
     return cut;
+  }
+
+  // Fixes what the first rule of the region leaves open, so that it covers
+  // the region and the rules behind it drop out. A rule with a port range
+  // never covers.
+  Cut cover_cut(const Region &region, const Rule &first) const {
+    Cut cut;
+    if (!ranges_full(first)) return cut;
+    // Chunk 0 first: once the version is fixed to IPv4, the address bits
+    // above bit 31 count as fixed
+    const struct {
+      HeadField field;
+      bool fixes;
+    } fields[] = {{kVersion, (first.versions & 3) != 3},
+                  {kState, (first.l4_states & kL4Any) != kL4Any},
+                  {kPort, (first.port_mask & kPortsAny) != kPortsAny},
+                  {kProto, !first.any_protocol}};
+    for (const auto &entry : fields) {
+      const unsigned free_bits = ~head_bits(region.head_mask, entry.field) & ((1u << entry.field.width) - 1);
+      if (!entry.fixes || !free_bits) continue;
+      const unsigned top = entry.field.shift + 31 - unsigned(__builtin_clz(free_bits));
+      cut.found = true;
+      cut.dimension = 4;
+      cut.chunk = 0;
+      cut.width = std::min(options_.max_width, top - entry.field.shift + 1);
+      cut.shift = top + 1 - cut.width;
+      return cut;
+    }
+    std::array<Address, 2> open;
+    for (unsigned which = 0; which < 2; ++which) open[which] = rule_mask(first, which) & ~region.mask[which];
+    return address_cut(open, options_.max_width);
   }
 
   // From the highest of the bits, in the address with the higher one
