@@ -187,21 +187,19 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
       return key;
     }
 
-    // A header that starts at byte 56 or past the frame's end is not read
-    if (walked >= kExtLimit || received < header + 1) {
+    // A header is read with the bytes the walk needs from it, its Next Header
+    // and Hdr Ext Len, or for a fragment header also the offset in bytes 2
+    // and 3. One that starts at byte 56, or is cut before those bytes, is not.
+    const bool fragment = next == 44;
+    const size_t needed = fragment ? 4 : 2;
+    if (walked >= kExtLimit || received < header + needed) {
       key.l4 = L4State::unknown;
       return key;
     }
 
-    // Its Next Header field is read, so it is the protocol from here on. A
-    // fragment header is always 8 bytes, and its offset needs bytes 2 and 3.
+    // Its Next Header field is the last one read from here on, even if the
+    // header then runs past byte 56 or past the frame's end
     key.proto = frame[header];
-    const bool fragment = next == 44;
-    const size_t needed = fragment ? 4 : 2;
-    if (received < header + needed) {
-      key.l4 = L4State::unknown;
-      return key;
-    }
     const size_t length = fragment ? 8 : (size_t(frame[header + 1]) + 1) * 8;
     if (walked + length > kExtLimit) {
       key.l4 = L4State::unknown;

@@ -468,12 +468,20 @@ void test_keys() {
   want[2] = 0;
   expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut inside the ports");
   // Cut inside the walk: unknown with the last next header read, that of the
-  // header cut short once its first byte arrived, else the one naming it
+  // header cut short once its first two bytes arrived, else the one naming it
+  short6.assign(frame6.begin(), frame6.begin() + 14 + 40 + 2);
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after two bytes of an extension header");
   short6.assign(frame6.begin(), frame6.begin() + 14 + 40 + 1);
-  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after the first byte of an extension header");
-  short6.assign(frame6.begin(), frame6.begin() + 14 + 40);
   want[0] = 0x143C;
-  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut before an extension header");
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after one byte of an extension header");
+  // A fragment header is read with its offset, four bytes
+  const auto frag_first = hex(kMacs + "86dd" + ipv6_header("2c", 28) + "06 00 0000 12345678" + kTcpPorts);
+  std::vector<uint8_t> short_frag(frag_first.begin(), frag_first.begin() + 14 + 40 + 3);
+  want[0] = 0x142C;
+  expect_chunks(frame_key(short_frag, -1, 0, true), want, "IPv6 cut after three bytes of a fragment header");
+  short_frag.assign(frag_first.begin(), frag_first.begin() + 14 + 40 + 4);
+  want[0] = 0x1406;
+  expect_chunks(frame_key(short_frag, -1, 0, true), want, "IPv6 cut after four bytes of a fragment header");
   short6.assign(frame6.begin(), frame6.begin() + 14 + 39);
   expect_equal(unsigned(frame_key(short6, -1, 0, true).kind), unsigned(FrameKind::unparsed),
                "IPv6 cut before the end of the destination address");

@@ -108,14 +108,17 @@ def expected_key(record):
         seen[layer] += 1
         if walked >= EXT_LIMIT:
             return dict(key, proto=next_header, l4="unknown")
-        # Once a header's Next Header field is read, it is the protocol.
-        # tshark gives no field of a header cut short, so such a frame is not compared.
-        if len(record[layer + ".nxt"]) <= index:
-            return dict(key, proto=next_header, l4="unknown") if length <= ip + 40 + walked else None
-        following = number(record[layer + ".nxt"][index])
+        # A header is read with the bytes the walk needs from it (Next Header
+        # and Hdr Ext Len, or up to the fragment offset), and its Next Header
+        # is the protocol from then on. tshark gives no field of some headers
+        # cut short past those bytes, and such a frame is not compared.
+        needed = 4 if layer == "ipv6.fraghdr" else 2
+        if length < ip + 40 + walked + needed:
+            return dict(key, proto=next_header, l4="unknown")
         length_field = "ipv6.fraghdr.offset" if layer == "ipv6.fraghdr" else layer + ".len_oct"
-        if len(record[length_field]) <= index:
-            return dict(key, proto=following, l4="unknown")
+        if len(record[layer + ".nxt"]) <= index or len(record[length_field]) <= index:
+            return None
+        following = number(record[layer + ".nxt"][index])
         size = 8 if layer == "ipv6.fraghdr" else number(record[layer + ".len_oct"][index])
         if walked + size > EXT_LIMIT:
             return dict(key, proto=following, l4="unknown")
@@ -125,9 +128,10 @@ def expected_key(record):
         walked += size
     if next_header in EXTENSIONS.values():
         # tshark stopped inside the chain, so the walk did not end. A header
-        # that started inside the frame and the first 56 bytes had its Next
-        # Header field read, which tshark does not give.
-        if walked < EXT_LIMIT and length > ip + 40 + walked:
+        # whose first bytes arrived inside the first 56 was read, and tshark
+        # does not give its fields.
+        needed = 4 if next_header == 44 else 2
+        if walked < EXT_LIMIT and length >= ip + 40 + walked + needed:
             return None
         return dict(key, proto=next_header, l4="unknown")
     key["proto"] = next_header
