@@ -849,7 +849,10 @@ valid. A verdict that leaves before its frame's last beat is checked against
 the key of the bytes seen, which must equal the key of the whole frame. At
 the end of a test the nine counters are read and compared with the events
 seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
-``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Verilator,
+Illegal node rows are written through VPI into the RAM wrapper's storage,
+which the harness build makes public, and the harness finds each level
+memory by a row it first writes there over APB, so it needs no instance
+names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Verilator,
 ``ACL_TESTS`` selects tests, and the ``targets`` group runs only from
 ``make acl-targets``.
 
@@ -910,14 +913,47 @@ seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
 Status
 ------
 
-The model self-test and ``make acl-pcap`` run. The harness has not yet been
-built, because ``kt_acl_top`` has no RTL yet, so none of the tests above has
-run and ``make test-acl`` is not part of ``make test``. The illegal internal
-nodes of ``acl_illegal_nodes`` are written through VPI into the RAM wrapper's
-storage, which the harness build makes public. The harness finds each level
-memory by a row it first writes there over APB, so it needs no instance
-names. The 1,024-rule compiled set of the targets needs the driver's compiler
-and is not yet part of ``acl_line_rate``.
+``make test-ka-model`` passes 649 checks. ``make acl-pcap`` compares 1,419
+frames with tshark with no mismatch and leaves one frame uncompared. Against
+the first RTL of ``kt_acl_top``, ``make test-acl`` passes 23 of its 24 tests
+at seeds 1 to 8 in the simulator and at seed 1 in Verilator, in about 20
+seconds. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
+IP addresses but before its ports (or inside its IPv6 extension headers)
+gives an UNPARSED verdict, where the key rules give an IP key with the L4
+state unknown. ``make test-acl`` therefore stays out of ``make test``.
+
+``make acl-targets`` measured these figures at seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16
+
+   * - Figure
+     - Target
+     - Measured
+   * - Input stall cycles at 148.8 Mpps of 64-byte frames, two trees of
+       depth 8 with leaves at the quota, alone and during row writes and
+       commits, and on the firewall set of 600 rules
+     - 0
+     - 0, 0, 0
+   * - Verdict latency from the first beat in the same runs
+     - 64 cycles
+     - 33 cycles
+   * - Verdict latency of the deepest header stacks among back-to-back
+       frames, keys queued, 76 forced write slots
+     - 64 cycles
+     - 38 cycles
+   * - COMMIT access phase behind a pending rule row
+     - 224 cycles
+     - 195 cycles
+
+The specification leaves open when an extension header's Next Header field
+counts as read. The model reads it with the bytes the walk needs from that
+header (Next Header and Hdr Ext Len, or the first four bytes of a fragment
+header), so a header cut shorter keys the value that named it. The
+1,024-rule compiled set of the targets needs the driver's compiler and is not
+yet part of ``acl_line_rate``, and the harness does not yet program the RTL
+through the driver.
 
 Not yet covered
 ===============
