@@ -25,3 +25,30 @@ $(BUILD)/acl_sw-vl/Vtb_acl_layout: $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_acl_pkg.
 
 test-acl-layout: $(BUILD)/acl_sw-vl/Vtb_acl_layout
 	$<
+
+# The driver: compiled lists against the linear search, update sequences,
+# commit and reclaim order and recovery, against a register model of the ACL
+KA_DRIVER_SOURCES := $(addprefix $(ROOT)/sw/,kt_acl_compile.cc kt_acl_alloc.cc kt_acl_driver.cc)
+KA_DRIVER_HEADERS := $(addprefix $(ROOT)/sw/,kt_acl_compile.h kt_acl_alloc.h kt_acl_driver.h kt_acl_regs.h \
+  kt_acl_rule.h)
+
+.PHONY: test-acl-driver acl-fit
+UNIT_TESTS += test-acl-driver
+
+$(BUILD)/acl_sw/driver_test: $(ACL_SW_DIR)/driver_test.cc $(ACL_SW_DIR)/fake_acl.cc $(ACL_SW_DIR)/fake_acl.h \
+  $(KA_DRIVER_SOURCES) $(KA_DRIVER_HEADERS) $(KA_GEN_SOURCES) $(ROOT)/dv/model/ka_frames.cc $(KA_MODEL_HEADERS)
+	mkdir -p $(@D)
+	$(ACL_SW_CXX) $(KA_CXXFLAGS) -o $@ $(ACL_SW_DIR)/driver_test.cc $(ACL_SW_DIR)/fake_acl.cc \
+	  $(KA_DRIVER_SOURCES) $(KA_GEN_SOURCES) $(ROOT)/dv/model/ka_frames.cc
+
+test-acl-driver: $(BUILD)/acl_sw/driver_test
+	$< $(SEED)
+
+# Fit of 1,024-rule sets of every kind within half of each memory
+$(BUILD)/acl_sw/acl_fit: $(ACL_SW_DIR)/acl_fit.cc $(KA_DRIVER_SOURCES) $(KA_DRIVER_HEADERS) $(KA_GEN_SOURCES) \
+  $(KA_MODEL_HEADERS)
+	mkdir -p $(@D)
+	$(ACL_SW_CXX) $(KA_CXXFLAGS) -o $@ $< $(KA_DRIVER_SOURCES) $(KA_GEN_SOURCES)
+
+acl-fit: $(BUILD)/acl_sw/acl_fit
+	$< $(SEED)
