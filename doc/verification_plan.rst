@@ -904,6 +904,16 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
        mid-frame, then a full program written again.
    * - ``acl_backpressure``
      - Long ``m_avd`` stalls stop the input only between frames.
+   * - ``acl_driver_lists``, ``acl_driver_updates``
+     - Lists of every fit kind programmed by the driver (1,024 rules, or a
+       quarter of the size where the driver refuses one), and 80 inserts,
+       deletes, default changes and rebuilds under traffic, each verdict
+       against the harness's own copy of the list.
+   * - ``acl_driver_reset_recovery``
+     - A reset at a random access of a driver insert, then the driver's
+       recovery, verdicts against the linear search.
+   * - ``acl_line_rate_compiled``
+     - Line rate on a 1,024-rule list compiled by the driver.
    * - ``acl_line_rate``, ``acl_latency_deepest``
      - 148.8 Mpps of 64-byte frames with no input stall and every verdict
        within 64 cycles, on two trees of depth 8 whose leaves fill the quota,
@@ -950,10 +960,7 @@ state unknown. ``make test-acl`` therefore stays out of ``make test``.
 The specification leaves open when an extension header's Next Header field
 counts as read. The model reads it with the bytes the walk needs from that
 header (Next Header and Hdr Ext Len, or the first four bytes of a fragment
-header), so a header cut shorter keys the value that named it. The
-1,024-rule compiled set of the targets needs the driver's compiler and is not
-yet part of ``acl_line_rate``, and the harness does not yet program the RTL
-through the driver.
+header), so a header cut shorter keys the value that named it. 
 
 Not yet covered
 ===============

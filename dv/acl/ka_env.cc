@@ -392,6 +392,40 @@ void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
   image_.nodes[level][index] = int64_t(word);
 }
 
+// THE DRIVER'S BUS
+class DriverBus : public KtAclBus {
+ public:
+  explicit DriverBus(Env &env) : env_(env) {}
+
+  uint32_t read32(uint32_t offset) override {
+    count();
+    return env_.read(uint16_t(offset));
+  }
+
+  bool write32(uint32_t offset, uint32_t value) override {
+    count();
+    if (offset != KA_REG_COMMIT || !(value & KA_COMMIT_GO)) return env_.write(uint16_t(offset), value);
+    const unsigned handle = env_.post_commit(env_.reference_);
+    if (!env_.wait_until([&] { return env_.posted_done(handle); }, kApbTimeout, "the driver's COMMIT"))
+      throw Abort{"the driver's COMMIT did not complete"};
+    return env_.posted(handle).slverr;
+  }
+
+ private:
+  void count() {
+    if (env_.reset_after_ < 0 || env_.reset_after_-- > 0) return;
+    env_.reset();
+    env_.reset_made_ = true;
+  }
+
+  Env &env_;
+};
+
+KtAclBus &Env::bus() {
+  if (!bus_) bus_ = std::make_unique<DriverBus>(*this);
+  return *bus_;
+}
+
 // DRAIN AND COUNTERS
 void Env::drain(uint64_t timeout) {
   if (!wait_until([this] { return traffic_idle(); }, timeout, "the verdicts to drain"))

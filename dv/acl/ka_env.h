@@ -13,6 +13,7 @@
 #include "../common/harness.h"
 #include "ka_build.h"
 #include "ka_model.h"
+#include "kt_acl_driver.h"
 #include "tb_pcap.h"
 
 class Vkt_acl_top;
@@ -153,6 +154,16 @@ class Env : public harness::Log {
   // Wait until STATUS shows OLD_LIVE clear, so that rows of the retired program may be reused
   void wait_old_retired();
 
+  // THE DRIVER'S BUS: every COMMIT it writes takes `reference` as its program.
+  // With reset_after set, a reset is made before that many more accesses.
+  KtAclBus &bus();
+  void set_reference(const ka::Program &reference) { reference_ = reference; }
+  void reset_after(unsigned accesses) {
+    reset_after_ = int(accesses);
+    reset_made_ = false;
+  }
+  bool reset_made() const { return reset_made_; }
+
   // CHECKS
   void drain(uint64_t timeout = 200000);
   void check_counters();
@@ -244,6 +255,13 @@ class Env : public harness::Log {
   std::unique_ptr<ApbPort> apb_;
   Figures figures_;
   std::vector<void *> level_memories_;  // VPI handles, level 1 at index 1
+
+  // driver
+  std::unique_ptr<KtAclBus> bus_;
+  ka::Program reference_;
+  int reset_after_ = -1;
+  bool reset_made_ = false;
+  friend class DriverBus;
 };
 
 // TEST REGISTRY

@@ -46,10 +46,12 @@ acl-pcap: $(ACL_BUILD)/ka_keys $(ACL_PCAPS)/.done
 # once it builds and passes against the RTL.
 ACL_F := $(ROOT)/rtl/kt_acl_top.f
 ACL_RTL = $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(ACL_F)
+# The harness programs the RTL through the driver as well as row by row
+ACL_DRIVER_SOURCES := $(addprefix $(ROOT)/sw/,kt_acl_compile.cc kt_acl_alloc.cc kt_acl_driver.cc)
 ACL_SOURCES = $(wildcard $(ACL_DIR)/tests_*.cc) $(addprefix $(ACL_DIR)/,ka_env.cc ka_util.cc ka_main.cc) \
-  $(ROOT)/dv/top/tb_pcap.cc $(ROOT)/dv/common/harness.cc $(KA_MODEL_SOURCES)
+  $(ROOT)/dv/top/tb_pcap.cc $(ROOT)/dv/common/harness.cc $(KA_MODEL_SOURCES) $(ACL_DRIVER_SOURCES)
 ACL_HEADERS = $(wildcard $(ACL_DIR)/*.h) $(KA_MODEL_HEADERS) $(ROOT)/dv/top/tb_pcap.h $(ROOT)/dv/common/harness.h \
-  $(ROOT)/sw/kt_acl_regs.h $(ROOT)/sw/kt_acl_rule.h
+  $(wildcard $(ROOT)/sw/kt_acl_*.h)
 ACL_JOBS ?= 2
 ACL_TESTS ?= all
 
