@@ -925,9 +925,10 @@ Status
 
 ``make test-ka-model`` passes 649 checks. ``make acl-pcap`` compares 1,419
 frames with tshark with no mismatch and leaves one frame uncompared. Against
-the first RTL of ``kt_acl_top``, ``make test-acl`` passes 23 of its 24 tests
-at seeds 1 to 8 in the simulator and at seed 1 in Verilator, in about 20
-seconds. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
+the first RTL of ``kt_acl_top``, ``make test-acl`` passes 26 of its 27 tests
+at seed 1 in about two minutes. The 24 tests that program the RTL row by row
+gave the same result at seeds 1 to 8 in the simulator and at seed 1 in
+Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
 IP addresses but before its ports (or inside its IPv6 extension headers)
 gives an UNPARSED verdict, where the key rules give an IP key with the L4
 state unknown. ``make test-acl`` therefore stays out of ``make test``.
@@ -946,6 +947,10 @@ state unknown. ``make test-acl`` therefore stays out of ``make test``.
        commits, and on the firewall set of 600 rules
      - 0
      - 0, 0, 0
+   * - Input stall cycles at 148.8 Mpps on a 1,024-rule list compiled by
+       the driver
+     - 0
+     - 0
    * - Verdict latency from the first beat in the same runs
      - 64 cycles
      - 33 cycles
@@ -960,7 +965,7 @@ state unknown. ``make test-acl`` therefore stays out of ``make test``.
 The specification leaves open when an extension header's Next Header field
 counts as read. The model reads it with the bytes the walk needs from that
 header (Next Header and Hdr Ext Len, or the first four bytes of a fragment
-header), so a header cut shorter keys the value that named it. 
+header), so a header cut shorter keys the value that named it.
 
 Not yet covered
 ===============
