@@ -195,6 +195,8 @@ void Env::release_reset() {
   counts_ = {};
   rule_rows_ = 0;
   stalls_ = 0;
+  count_history_.clear();
+  counters_written_ = false;
   // Rows written before the reset may or may not be in memory, and a pending
   // one may be lost, so the image keeps none of them
   for (auto &level : image_.nodes) std::fill(level.begin(), level.end(), -1);
@@ -438,9 +440,7 @@ void Env::check_counters() {
                                            "NODE_ERRORS", "IN_STALLS", "FORCED_SLOTS", "COMMITS"};
   if (!expect(traffic_idle() && apb_idle(), "counters read with traffic or APB accesses in flight")) return;
   step(kSettleCycles);
-  std::array<uint64_t, KA_COUNTERS> want = counts_;
-  want[KA_CNT_IN_STALLS] = stalls_;
-  want[KA_CNT_COMMITS] = generations_.commits();
+  const std::array<uint64_t, KA_COUNTERS> want = counter_events();
   for (unsigned i = 0; i < KA_COUNTERS; ++i) {
     const uint64_t value = read_counter(i);
     if (i == KA_CNT_FORCED_SLOTS) {
@@ -454,10 +454,33 @@ void Env::check_counters() {
   }
 }
 
+std::array<uint64_t, KA_COUNTERS> Env::counter_events() const {
+  std::array<uint64_t, KA_COUNTERS> events = counts_;
+  events[KA_CNT_IN_STALLS] = stalls_;
+  events[KA_CNT_COMMITS] = generations_.commits();
+  return events;
+}
+
+// A read in cycle c returns every event up to c - 5 and none after c - 1,
+// because a counter counts within four cycles and a read returns the count
+// before the increments of its own cycle
+void Env::check_counter_read(uint16_t addr, uint32_t value) {
+  if (addr < KA_REG_COUNTER_LO(0) || addr >= KA_REG_COUNTER_LO(KA_COUNTERS) || (addr & 7) != 0) return;
+  const unsigned index = (addr - KA_REG_COUNTER_LO(0)) / 8;
+  if (index == KA_CNT_FORCED_SLOTS || counters_written_ || count_history_.size() < 5) return;
+  const uint64_t lower = count_history_[count_history_.size() - 5][index];
+  const uint64_t upper = count_history_.back()[index];
+  ++bounded_reads_;
+  if (uint32_t(value - uint32_t(lower)) > upper - lower)
+    error("counter %u read %u, outside the events %llu to %llu of the last cycles", index, value,
+          (unsigned long long)lower, (unsigned long long)upper);
+}
+
 void Env::finish() {
   if (rst_n_) {
-    std::printf("summary: %llu verdicts checked, %llu commits, %llu cycles\n", (unsigned long long)verdicts_seen_,
-                (unsigned long long)generations_.commits(), (unsigned long long)cycle_);
+    std::printf("summary: %llu verdicts checked, %llu commits, %llu cycles, %llu counter reads bounded\n",
+                (unsigned long long)verdicts_seen_, (unsigned long long)generations_.commits(),
+                (unsigned long long)cycle_, (unsigned long long)bounded_reads_);
   }
 }
 
@@ -521,6 +544,8 @@ bool Env::apb_sample() {
   apb.results[apb.op.handle] = result;
   apb.state = ApbPort::State::idle;
   const ApbPort::Op &op = apb.op;
+  if (!op.write && !result.slverr) check_counter_read(op.addr, result.data);
+  if (op.write && !result.slverr && op.addr >= KA_REG_COUNTER_LO(0) && op.addr < KA_MAP_END) counters_written_ = true;
   if (!op.write || result.slverr) return true;
 
   // Effects that the harness tracks
@@ -698,6 +723,8 @@ void Env::sample() {
 
   apb_sample();
   check_stable();
+  count_history_.push_back(counter_events());
+  if (count_history_.size() > 8) count_history_.pop_front();
 }
 
 // s_pkt_tready_o must not follow s_pkt_tvalid_i

@@ -200,6 +200,8 @@ class Env : public harness::Log {
   void check_stable();
   void check_ready_independent();
   void check_verdict(uint64_t word);
+  std::array<uint64_t, 9> counter_events() const;
+  void check_counter_read(uint16_t addr, uint32_t value);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -241,6 +243,9 @@ class Env : public harness::Log {
   std::array<uint64_t, 9> counts_{};  // counter events seen at the ports
   uint64_t rule_rows_ = 0;            // rule rows accepted since reset
   uint64_t stalls_ = 0;               // input stall cycles since reset
+  std::deque<std::array<uint64_t, 9>> count_history_;  // counter events up to each of the last cycles
+  bool counters_written_ = false;
+  uint64_t bounded_reads_ = 0;  // counter reads checked in traffic
 
   // sinks
   Ready ready_pkt_;

@@ -263,3 +263,36 @@ KA_TEST(registers, acl_unprogrammed) {
 }
 
 }  // namespace ka_tb
+
+namespace ka_tb {
+
+// COUNTER READS IN TRAFFIC: each within the events of its last cycles
+KA_TEST(registers, acl_counters_in_traffic) {
+  std::mt19937_64 &rng = env.rng();
+  const Compiled compiled = compile_kind(ka::gen::Kind::acl_like, 32, rng(), 0);
+  const ka::Program program = program_of(compiled.rules, {1, 2, 3});
+  std::vector<Frame> frames = edge_frames(compiled.rules, rng, 2000);
+  for (const Frame &frame : parser_frames(rng)) frames.push_back(frame);
+  shuffle(frames, rng);
+  check_program(env, compiled.built, program, frames);
+  env.load(compiled.built, program);
+  env.ready_avd(Ready::random(0.8));
+  env.ready_pkt(Ready::random(0.9));
+  env.send(frames);
+  while (!env.source().idle()) {
+    // Low words back to back, and now and then a commit to count
+    if (env.apb_idle()) {
+      const unsigned counter = unsigned(rng() % KA_COUNTERS);
+      if (rng() % 50 == 0)
+        env.post_commit(program);
+      else
+        env.post(false, uint16_t(KA_REG_COUNTER_LO(counter)));
+    }
+    env.step();
+  }
+  env.drain();
+  full_flow(env);
+  env.check_counters();
+}
+
+}  // namespace ka_tb
