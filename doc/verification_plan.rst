@@ -848,7 +848,9 @@ the hold rules of both outputs and that ``s_pkt_tready_o`` does not follow its
 valid. A verdict that leaves before its frame's last beat is checked against
 the key of the bytes seen, which must equal the key of the whole frame. At
 the end of a test the nine counters are read and compared with the events
-seen at the ports, and FORCED_SLOTS may not exceed the rule rows written.
+seen at the ports, and FORCED_SLOTS may not exceed the rule rows written. A
+counter read in traffic must hold every event up to five cycles before the
+read and none of its own cycle or later.
 Illegal node rows are written through VPI into the RAM wrapper's storage,
 which the harness build makes public, and the harness finds each level
 memory by a row it first writes there over APB, so it needs no instance
@@ -868,9 +870,9 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
    * - ``acl_apb_after_reset``
      - An access whose setup phase is the first cycle after reset, held
        until the internal reset is released and then served.
-   * - ``acl_counters``
+   * - ``acl_counters``, ``acl_counters_in_traffic``
      - Counts against the verdicts seen, counter writes and the latched
-       high word.
+       high word, and low words read back to back under traffic.
    * - ``acl_unprogrammed``
      - The UNPROGRAMMED flag and STATUS before the first commit, with
        shadows written, and again after a reset.
@@ -925,8 +927,8 @@ Status
 
 ``make test-ka-model`` passes 649 checks. ``make acl-pcap`` compares 1,419
 frames with tshark with no mismatch and leaves one frame uncompared. Against
-the first RTL of ``kt_acl_top``, ``make test-acl`` passes 26 of its 27 tests
-at seed 1 in about two minutes. The 24 tests that program the RTL row by row
+the first RTL of ``kt_acl_top``, ``make test-acl`` passes 27 of its 28 tests
+at seed 1 in about two minutes. The tests that program the RTL row by row
 gave the same result at seeds 1 to 8 in the simulator and at seed 1 in
 Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
 IP addresses but before its ports (or inside its IPv6 extension headers)
