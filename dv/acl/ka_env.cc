@@ -406,6 +406,7 @@ class DriverBus : public KtAclBus {
 
   bool write32(uint32_t offset, uint32_t value) override {
     count();
+    if (env_.trace_) std::printf("trace: cycle %llu driver writes 0x%03x = 0x%08x\n", (unsigned long long)env_.cycle_, offset, value);
     if (offset != KA_REG_COMMIT || !(value & KA_COMMIT_GO)) return env_.write(uint16_t(offset), value);
     const unsigned handle = env_.post_commit(env_.reference_);
     if (!env_.wait_until([&] { return env_.posted_done(handle); }, kApbTimeout, "the driver's COMMIT"))
@@ -416,6 +417,7 @@ class DriverBus : public KtAclBus {
  private:
   void count() {
     if (env_.reset_after_ < 0 || env_.reset_after_-- > 0) return;
+    if (env_.trace_) std::printf("trace: cycle %llu reset during a driver call\n", (unsigned long long)env_.cycle_);
     env_.reset();
     env_.reset_made_ = true;
   }

@@ -162,6 +162,7 @@ class Env : public harness::Log {
     reset_after_ = int(accesses);
     reset_made_ = false;
   }
+  void disarm_reset() { reset_after_ = -1; }
   bool reset_made() const { return reset_made_; }
 
   // CHECKS

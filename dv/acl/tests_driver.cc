@@ -162,8 +162,10 @@ KA_TEST(driver, acl_driver_reset_recovery) {
     // The reset falls at a random access of an insert; traffic waits, because
     // a commit the driver makes after the reset but before it sees the reset
     // holds rows of unknown state
-    env.reset_after(unsigned(rng() % 60));
+    // An insert takes a STATUS read and at least the 15 words of its rule row
+    env.reset_after(unsigned(rng() % 16));
     expected.insert(rng() % (expected.program().rules.size() + 1), random_rule(rng, next_id++));
+    env.disarm_reset();
     env.expect(env.reset_made(), "the reset was not made during the insert");
 
     // The driver's next call sees the reset and writes its list in full
