@@ -934,6 +934,12 @@ Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
 IP addresses but before its ports (or inside its IPv6 extension headers)
 gives an UNPARSED verdict, where the key rules give an IP key with the L4
 state unknown. ``make test-acl`` therefore stays out of ``make test``.
+At seeds 3 and 4 ``acl_driver_reset_recovery`` also fails, because a reset
+between the driver's ROOT0_LO and ROOT0_HI writes clears the staged low
+word, the high word then gets PSLVERR as the specification requires, and the
+driver throws instead of recovering. At seed 2 ``acl_driver_lists`` fails
+because the driver refuses every overlapping-ranges list it is given, down to
+16 rules.
 
 ``make acl-targets`` measured these figures at seed 1.
 
