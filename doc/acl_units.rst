@@ -188,3 +188,144 @@ commit request to commit                          224 cycles    33 cycles
 
 The issue-to-verdict limit is the specification's latency budget from issue
 on, so the 64 cycles from the first beat are measured at the top level.
+
+Key unit
+--------
+
+``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
+admission depth of four, followed by the key FIFO. The parser's own two-entry
+slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
+parser's. Its configuration is zero apart from ``port_mode_i``, which the
+parser samples at each first beat, and its time input is tied to zero.
+
+The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
+key. We feed its level back to the parser as the metadata level, so a first
+beat is admitted only while the keys queued and the keys being built are fewer
+than four. The FIFO therefore never holds more than four keys and a push never
+meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
+the walk sees every frame in order. ``in_stall_o`` is the input's valid and
+not ready in the same cycle.
+
+We count the key's latency from the edge that accepts a frame's first beat to
+the first edge at which the walk can pop the key, with an idle unit and
+outputs ready.
+
+===============================================  ==========  ========
+Frame                                            Budget      Measured
+===============================================  ==========  ========
+two VLAN tags, IPv6, 56 bytes of extension       11 cycles   9 cycles
+headers, TCP with 40 bytes of options
+60-byte IPv4 TCP                                 11 cycles   7 cycles
+===============================================  ==========  ========
+
+The budget is the specification's parser and key FIFO terms.
+
+Register unit
+-------------
+
+``kt_acl_regs`` sits on ``kt_apb_completer`` with nine counters at 0x100, one
+bit of increment each, and a hold limit of the specification's longest access
+phase (224 cycles). The unit decodes the other addresses itself, compares each
+with its offset, and takes the rule words by page and word index.
+
+Write checks
+~~~~~~~~~~~~
+
+A write that fails a check is refused through the completer, which then gives
+PSLVERR and no write enable. The last words are checked against registers, so
+the access cycle carries field compares only.
+
+================  ============================================================
+Write             Check and its inputs
+================  ============================================================
+QUOTA             q0 + q1 from the written word
+NODE_INDEX        LEVEL and INDEX from the written word
+RULE_SLOT         slot from the written word
+NODE_HI           LEAF from the written word, the other fields from the staged
+                  NODE_LO and the level from the staged NODE_INDEX
+ROOT0_HI and      LEAF from the written word, the other fields from the root's
+ROOT1_HI          staged low word
+RULE_WORD[13]     SLEN and DLEN from the staged RULE_WORD[8]
+================  ============================================================
+
+Waits
+~~~~~
+
+The unit holds an access phase in three cases: an accepted NODE_HI while the
+node pending register is full, an accepted RULE_WORD[13] while the rule pending
+register is full, and an accepted COMMIT with bit 0 set. The hold uses the
+same refusal as PSLVERR, so a refused write never waits.
+
+* A last word is released in the cycle of its ``*_wr_done_i`` and loads the
+  pending register at the same edge that frees it. The wait is therefore
+  bounded by the lookup side's landing time (3 cycles for a node row, 216 for
+  a rule row).
+* ``commit_req_o`` is a register set in the first cycle of the COMMIT access
+  phase and cleared by ``commit_done_i``. The access ends in the cycle of
+  ``commit_done_i``. Because APB is held, no row or shadow can change between
+  the lookup side's check and the slot boundary.
+
+Staging, pending rows and shadows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers and program shadows are reset to the specification's
+values. An accepted last word copies the staged row with its level and index,
+or its slot, into the pending register, whose valid bit is reset and whose row
+is not, because nothing reads the row while the bit is clear. A root's high
+word completes the shadow from the root's staged low word, which stays staged.
+
+Counters
+~~~~~~~~
+
+The lookup pipeline's events and ``in_stall_i`` are registered once before
+they reach the completer, so an event is counted two cycles after it happens.
+The 64-bit words, the shared high-word latch and the counter writes are the
+completer's.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+``make test-acl-regs`` runs the register unit's bench in the simulator and
+``make test-acl-regs-vl`` in Verilator. The bench plays the lookup side: it
+writes pending rows into its own memories after a set delay and commits at a
+slot boundary once OLD_LIVE is clear and no row is pending. Its model is
+written from the register map. It checks every register's reset value and
+fields, every PSLVERR case, node and root checks at every field limit and
+level, rule rows staged in random order and kept for later rows, the wait of
+a last word on a full pending register and its bound, COMMIT held by OLD_LIVE
+and by each pending register, a commit between a root's two words, counters
+preset near 2^64 and wrapped, a carry into bit 32 between the two reads,
+reads and writes in cycles of increments, an access held in reset and one in
+the first cycle after it, a reset during a commit's wait with a row pending,
+and 1,500 random accesses. ``pready_o`` is checked in every access cycle
+against the wait rule.
+
+``make test-acl-key`` and ``make test-acl-key-vl`` run the key unit's bench.
+Frames come from the ACL model's frame builder (the parser cases of the model
+and 600 frames built for random keys), and each key is compared with the
+model's frame-to-key function at the port mode sampled with the first beat.
+The bench sends frames with random gaps and random ``m_pkt`` backpressure,
+toggles the port mode inside frames, and in one phase pops keys rarely, so
+admission reaches its limit. It checks every ``m_pkt`` beat against the
+accepted beat, one key per frame in order, the admission limit at every first
+beat, that no beat inside a frame waits while the sink is ready, and
+``in_stall_o``.
+
+Results with seed 1, the same in both simulators:
+
+=================================================  ================  =================
+Check                                              Expected          Result
+=================================================  ================  =================
+register unit checks                               all pass          all but 4 pass
+key unit frames, keys compared                     846, all equal    841 equal
+admission limit reached under a slow consumer      4 keys            4 keys
+=================================================  ================  =================
+
+The four register unit failures are in the last test, which writes a single
+counter word. The specification says that such a write sets those 32 bits of
+the count. The completer instead loads the shared latch on a high-word write
+and stores the latch above a low-word write. The five key unit failures are
+IPv6 chains that end as L4 state unknown because a header runs past byte 56.
+The parser keys the next header field of that header, and the model keys the
+next header that named it. The specification does not yet say which one is
+"the last next header read".

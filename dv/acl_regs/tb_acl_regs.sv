@@ -1282,7 +1282,8 @@ module tb_acl_regs;
     test_reset_in_update();
     step(5);
     begin
-      bit one = 0;
+      bit one;
+      one = 0;
       for (int d = 1; d <= CntLatencyMax; d++) one |= lat_ok[d];
       check(one, "every counter read of the run fits one fixed latency");
     end
