@@ -188,3 +188,30 @@ commit request to commit                          224 cycles    33 cycles
 
 The issue-to-verdict limit is the specification's latency budget from issue
 on, so the 64 cycles from the first beat are measured at the top level.
+
+Synthesis
+---------
+
+We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
+``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
+to macros and no product is built.
+
+=======================================  ====================
+Figure                                   Result
+=======================================  ====================
+worst setup slack before repair          +77.7 ps
+worst slack, estimate of the layout      +56 ps
+worst slack in ``u_walk``                +654.6 ps
+worst slack in ``u_match``               +571.8 ps
+cells                                    56,174
+flops                                    11,937
+area                                     68,441 um2, of which
+                                         60,369 in macros
+macros (2,048 x 39)                      18
+multipliers                              0
+=======================================  ====================
+
+The worst path is in the register unit, from a counter event to the
+completer's high-word latch. The pipeline's worst paths are a level memory's
+output through the chunk select and mask into the next address, and a leaf
+register through the read plan into the rule memory's address.
