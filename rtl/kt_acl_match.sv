@@ -341,5 +341,6 @@ module kt_acl_match
   `KT_ASSERT_KNOWN(control_known, {read_needed, rule_we, force_slot_o, push_o})
   `KT_COVER(forced_slot, force_slot_o)
   `KT_COVER(three_reads, res_valid_i && (&plan.needed))
+  `KT_COVER(rule_write_beside_lookup, rule_we && cur_valid_q)
 
 endmodule

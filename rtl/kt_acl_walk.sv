@@ -364,5 +364,10 @@ module kt_acl_walk
              res_valid_o && (res_o.issue.generation != gen_q) |-> old_q[KA_WALK_CYCLES])
   `KT_ASSERT_KNOWN(issue_known, {issue, commit_fire, old_live_o})
   `KT_ASSERT(res_known, res_valid_o |-> !$isunknown(res_o))
+  `KT_COVER(commit_held_by_old, boundary && commit_req_i && old_live_o)
+  `KT_COVER(commit_held_by_row, boundary && commit_req_i && (node_wr_valid_i || rule_wr_valid_i))
+  `KT_COVER(key_at_commit, commit_fire && issue)
+  `KT_COVER(key_without_credit, boundary && key_valid_i && !credit_i)
+  `KT_COVER(error_leaf, res_valid_o && res_o.error)
 
 endmodule
