@@ -43,16 +43,17 @@ res_o.error         out    logic          either walk met an illegal node
 res_o.key           out    kt_full_key_t  the key, from the key store
 ==================  =====  =============  =======================================
 
-Match to queue:
+Walk and match to the queue:
 
-==================  =====  =============  =======================================
-Signal              Dir    Type           Meaning
-==================  =====  =============  =======================================
-push_o              out    logic          a verdict, 23 cycles after its issue
-avd_o               out    ka_avd_t       the verdict
-credit_o            out    logic          an entry is free and not reserved
-reserve_i           in     logic          a key issues and takes a credit
-==================  =====  =============  =======================================
+==================  ======  ======  ==========  =================================
+Signal              From    To      Type        Meaning
+==================  ======  ======  ==========  =================================
+credit_o            queue   walk    logic       an entry is free and not reserved
+reserve_o           walk    queue   logic       a key issues and takes a credit
+push_o              match   queue   logic       a verdict, 23 cycles after its
+                                                issue
+avd_o               match   queue   ka_avd_t    the verdict
+==================  ======  ======  ==========  =================================
 
 The register side is as the register unit's port list gives it. The walk
 takes the node pending register (``node_wr_*``), ``shadow``, ``commit_req``
