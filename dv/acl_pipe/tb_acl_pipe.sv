@@ -157,6 +157,7 @@ module tb;
   int          forced_seen;
   int          tie_seen;
   int          commit_issue_seen;  // keys issued at a commit's boundary
+  int          old_live_seen;  // cycles with OLD_LIVE expected set
   int          max_latency;
   int          max_queue;
   int          issue_stalls;
@@ -320,9 +321,31 @@ module tb;
   // ---------------------------------------------------------------------------
   // MONITOR
   // ---------------------------------------------------------------------------
+  // Issue cycle and generation of recent keys, for OLD_LIVE
+  longint recent_cycle[$];
+  int     recent_gen  [$];
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
+      // Status as it stood in the cycle that ends here
+      begin
+        bit old_expected;
+        old_expected = 0;
+        foreach (recent_cycle[i]) begin
+          if (recent_gen[i] < commits && cycle - recent_cycle[i] >= 1 &&
+              cycle - recent_cycle[i] <= KA_LAST_READ) begin
+            old_expected = 1;
+          end
+        end
+        if (old_live !== old_expected) fail($sformatf("OLD_LIVE %b, expected %b", old_live,
+                                                      old_expected));
+        if (generation !== 8'(commits)) fail($sformatf("generation %0d, expected %0d",
+                                                       generation, commits % 256));
+        if (programmed !== is_programmed) fail("PROGRAMMED wrong");
+        old_live_seen += old_expected;
+      end
+
       if (commit_done) begin
         commits++;
         committed = shadow_model;
@@ -346,6 +369,12 @@ module tb;
         e.issue_cycle = cycle;
         e.timed = 1;
         expect_q.push_back(e);
+        recent_cycle.push_back(cycle);
+        recent_gen.push_back(commits);
+        if (recent_cycle.size() > KA_IDS) begin
+          void'(recent_cycle.pop_front());
+          void'(recent_gen.pop_front());
+        end
         if (item.kind == KT_FRAME_NON_IP) non_ip_seen++;
         if (item.kind == KT_FRAME_UNPARSED) unparsed_seen++;
         if (!is_programmed) unprog_seen++;
@@ -902,6 +931,8 @@ module tb;
     key_mode = 0;
     key_q.delete();
     expect_q.delete();
+    recent_cycle.delete();
+    recent_gen.delete();
     commits = 0;
     is_programmed = 0;
     committed = KA_PROGRAM_RESET;
@@ -932,6 +963,7 @@ module tb;
     if (hits_seen == 0 || errors_seen == 0) fail("no hit or no node error seen");
     if (tie_seen == 0) fail("no equal priorities among matching candidates");
     if (commit_issue_seen == 0) fail("no key issued at a commit's boundary");
+    if (old_live_seen == 0) fail("OLD_LIVE never expected set");
     if (errors == 0) begin
       $display("PASS");
     end else begin
