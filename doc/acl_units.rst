@@ -155,7 +155,9 @@ Unit testbench
 plays the key unit and the pending registers. Its reference walks the
 specification's node rules over its own copy of the memories and picks the
 lowest-priority matching candidate, so each verdict is checked bit for bit
-against the program and generation in force at the key's issue. Programs
+against the program and generation in force at the key's issue. It also
+checks OLD_LIVE, the generation and PROGRAMMED every cycle against its own
+count of issues and commits. Programs
 alternate between the two halves of every memory and are rewritten only
 after OLD_LIVE has cleared, as the slot-reuse rule asks.
 
