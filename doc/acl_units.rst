@@ -43,16 +43,17 @@ res_o.error         out    logic          either walk met an illegal node
 res_o.key           out    kt_full_key_t  the key, from the key store
 ==================  =====  =============  =======================================
 
-Match to queue:
+Walk and match to the queue:
 
-==================  =====  =============  =======================================
-Signal              Dir    Type           Meaning
-==================  =====  =============  =======================================
-push_o              out    logic          a verdict, 23 cycles after its issue
-avd_o               out    ka_avd_t       the verdict
-credit_o            out    logic          an entry is free and not reserved
-reserve_i           in     logic          a key issues and takes a credit
-==================  =====  =============  =======================================
+==================  ======  ======  ==========  =================================
+Signal              From    To      Type        Meaning
+==================  ======  ======  ==========  =================================
+credit_o            queue   walk    logic       an entry is free and not reserved
+reserve_o           walk    queue   logic       a key issues and takes a credit
+push_o              match   queue   logic       a verdict, 23 cycles after its
+                                                issue
+avd_o               match   queue   ka_avd_t    the verdict
+==================  ======  ======  ==========  =================================
 
 The register side is as the register unit's port list gives it. The walk
 takes the node pending register (``node_wr_*``), ``shadow``, ``commit_req``
@@ -154,7 +155,9 @@ Unit testbench
 plays the key unit and the pending registers. Its reference walks the
 specification's node rules over its own copy of the memories and picks the
 lowest-priority matching candidate, so each verdict is checked bit for bit
-against the program and generation in force at the key's issue. Programs
+against the program and generation in force at the key's issue. It also
+checks OLD_LIVE, the generation and PROGRAMMED every cycle against its own
+count of issues and commits. Programs
 alternate between the two halves of every memory and are rewritten only
 after OLD_LIVE has cleared, as the slot-reuse rule asks.
 
@@ -189,28 +192,6 @@ commit request to commit                          224 cycles    33 cycles
 The issue-to-verdict limit is the specification's latency budget from issue
 on, so the 64 cycles from the first beat are measured at the top level.
 
-Key unit
---------
-
-``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
-admission depth of four, followed by the key FIFO. The parser's own two-entry
-slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
-parser's. Its configuration is zero apart from ``port_mode_i``, which the
-parser samples at each first beat, and its time input is tied to zero.
-
-The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
-key. We feed its level back to the parser as the metadata level, so a first
-beat is admitted only while the keys queued and the keys being built are fewer
-than four. The FIFO therefore never holds more than four keys and a push never
-meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
-the walk sees every frame in order. ``in_stall_o`` is the input's valid and
-not ready in the same cycle.
-
-We count the key's latency from the edge that accepts a frame's first beat to
-the first edge at which the walk can pop the key, with an idle unit and
-outputs ready.
-
-===============================================  ==========  ========
 Frame                                            Budget      Measured
 ===============================================  ==========  ========
 two VLAN tags, IPv6, 56 bytes of extension       11 cycles   9 cycles
@@ -329,3 +310,53 @@ IPv6 chains that end as L4 state unknown because a header runs past byte 56.
 The parser keys the next header field of that header, and the model keys the
 next header that named it. The specification does not yet say which one is
 "the last next header read".
+=======
+Synthesis
+---------
+
+We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
+``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
+to macros and no product is built.
+
+=======================================  ====================
+Figure                                   Result
+=======================================  ====================
+worst setup slack before repair          +77.7 ps
+worst slack, estimate of the layout      +56 ps
+worst slack in ``u_walk``                +654.6 ps
+worst slack in ``u_match``               +571.8 ps
+cells                                    56,174
+flops                                    11,937
+area                                     68,441 um2, of which
+                                         60,369 in macros
+macros (2,048 x 39)                      18
+multipliers                              0
+=======================================  ====================
+
+The worst path is in the register unit, from a counter event to the
+completer's high-word latch. The pipeline's worst paths are a level memory's
+output through the chunk select and mask into the next address, and a leaf
+register through the read plan into the rule memory's address.
+
+Key unit
+--------
+
+``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
+admission depth of four, followed by the key FIFO. The parser's own two-entry
+slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
+parser's. Its configuration is zero apart from ``port_mode_i``, which the
+parser samples at each first beat, and its time input is tied to zero.
+
+The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
+key. We feed its level back to the parser as the metadata level, so a first
+beat is admitted only while the keys queued and the keys being built are fewer
+than four. The FIFO therefore never holds more than four keys and a push never
+meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
+the walk sees every frame in order. ``in_stall_o`` is the input's valid and
+not ready in the same cycle.
+
+We count the key's latency from the edge that accepts a frame's first beat to
+the first edge at which the walk can pop the key, with an idle unit and
+outputs ready.
+
+===============================================  ==========  =
