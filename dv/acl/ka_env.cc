@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 
 #include "Vkt_acl_top.h"
 #include "kt_acl_regs.h"
@@ -125,6 +126,7 @@ Env::Env(const Options &options)
   context_ = harness::new_context(rng_);
   dut_ = std::make_unique<Vkt_acl_top>(context_.get(), "tb");
   apb_ = std::make_unique<ApbPort>();
+  trace_ = std::getenv("KA_TRACE") != nullptr;
 
   context_->assertOn(false);
   dut_->clk_i = 0;
@@ -192,6 +194,9 @@ void Env::release_reset() {
   last_generation_ = -1;
   counts_ = {};
   rule_rows_ = 0;
+  stalls_ = 0;
+  count_history_.clear();
+  counters_written_ = false;
   // Rows written before the reset may or may not be in memory, and a pending
   // one may be lost, so the image keeps none of them
   for (auto &level : image_.nodes) std::fill(level.begin(), level.end(), -1);
@@ -317,18 +322,24 @@ namespace {
 
 constexpr unsigned kRowBits = 39;
 
-void find_memories(vpiHandle scope, std::vector<vpiHandle> &found) {
-  vpiHandle modules = vpi_iterate(vpiModule, scope);
-  if (!modules) return;
-  while (vpiHandle module = vpi_scan(modules)) {
-    if (vpiHandle vars = vpi_iterate(vpiReg, module)) {
-      while (vpiHandle var = vpi_scan(vars)) {
-        if (vpi_get(vpiSize, var) != int(ka::kNodes)) continue;
-        vpiHandle element = vpi_handle_by_index(var, 0);
-        if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(var);
+// Public arrays of 2,048 rows of 39 bits in every scope below `scope`.
+// Generate scopes are reached as internal scopes.
+void find_memories(vpiHandle scope, std::set<std::string> &seen, std::vector<vpiHandle> &found) {
+  for (PLI_INT32 kind : {vpiModule, vpiInternalScope}) {
+    vpiHandle children = vpi_iterate(kind, scope);
+    if (!children) continue;
+    while (vpiHandle child = vpi_scan(children)) {
+      const char *name = vpi_get_str(vpiFullName, child);
+      if (!name || !seen.insert(name).second) continue;
+      if (vpiHandle vars = vpi_iterate(vpiReg, child)) {
+        while (vpiHandle var = vpi_scan(vars)) {
+          if (vpi_get(vpiSize, var) != int(ka::kNodes)) continue;
+          vpiHandle element = vpi_handle_by_index(var, 0);
+          if (element && vpi_get(vpiSize, element) == int(kRowBits)) found.push_back(var);
+        }
       }
+      find_memories(child, seen, found);
     }
-    find_memories(module, found);
   }
 }
 
@@ -346,7 +357,8 @@ uint64_t row_of(vpiHandle memory, unsigned index) {
 void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
   if (level_memories_.empty()) {
     std::vector<vpiHandle> candidates;
-    find_memories(nullptr, candidates);
+    std::set<std::string> seen;
+    find_memories(nullptr, seen, candidates);
     if (candidates.empty()) throw Abort{"backdoor: no public 2,048 x 39 storage found in the RAM wrappers"};
     // A distinct leaf at the last index of each level, written over APB
     level_memories_.assign(ka::kLevels + 1, nullptr);
@@ -382,6 +394,40 @@ void Env::backdoor_node(unsigned level, unsigned index, uint64_t word) {
   image_.nodes[level][index] = int64_t(word);
 }
 
+// THE DRIVER'S BUS
+class DriverBus : public KtAclBus {
+ public:
+  explicit DriverBus(Env &env) : env_(env) {}
+
+  uint32_t read32(uint32_t offset) override {
+    count();
+    return env_.read(uint16_t(offset));
+  }
+
+  bool write32(uint32_t offset, uint32_t value) override {
+    count();
+    if (offset != KA_REG_COMMIT || !(value & KA_COMMIT_GO)) return env_.write(uint16_t(offset), value);
+    const unsigned handle = env_.post_commit(env_.reference_);
+    if (!env_.wait_until([&] { return env_.posted_done(handle); }, kApbTimeout, "the driver's COMMIT"))
+      throw Abort{"the driver's COMMIT did not complete"};
+    return env_.posted(handle).slverr;
+  }
+
+ private:
+  void count() {
+    if (env_.reset_after_ < 0 || env_.reset_after_-- > 0) return;
+    env_.reset();
+    env_.reset_made_ = true;
+  }
+
+  Env &env_;
+};
+
+KtAclBus &Env::bus() {
+  if (!bus_) bus_ = std::make_unique<DriverBus>(*this);
+  return *bus_;
+}
+
 // DRAIN AND COUNTERS
 void Env::drain(uint64_t timeout) {
   if (!wait_until([this] { return traffic_idle(); }, timeout, "the verdicts to drain"))
@@ -394,9 +440,7 @@ void Env::check_counters() {
                                            "NODE_ERRORS", "IN_STALLS", "FORCED_SLOTS", "COMMITS"};
   if (!expect(traffic_idle() && apb_idle(), "counters read with traffic or APB accesses in flight")) return;
   step(kSettleCycles);
-  std::array<uint64_t, KA_COUNTERS> want = counts_;
-  want[KA_CNT_IN_STALLS] = figures_.in_stalls;
-  want[KA_CNT_COMMITS] = generations_.commits();
+  const std::array<uint64_t, KA_COUNTERS> want = counter_events();
   for (unsigned i = 0; i < KA_COUNTERS; ++i) {
     const uint64_t value = read_counter(i);
     if (i == KA_CNT_FORCED_SLOTS) {
@@ -410,10 +454,33 @@ void Env::check_counters() {
   }
 }
 
+std::array<uint64_t, KA_COUNTERS> Env::counter_events() const {
+  std::array<uint64_t, KA_COUNTERS> events = counts_;
+  events[KA_CNT_IN_STALLS] = stalls_;
+  events[KA_CNT_COMMITS] = generations_.commits();
+  return events;
+}
+
+// A read in cycle c returns every event up to c - 5 and none after c - 1,
+// because a counter counts within four cycles and a read returns the count
+// before the increments of its own cycle
+void Env::check_counter_read(uint16_t addr, uint32_t value) {
+  if (addr < KA_REG_COUNTER_LO(0) || addr >= KA_REG_COUNTER_LO(KA_COUNTERS) || (addr & 7) != 0) return;
+  const unsigned index = (addr - KA_REG_COUNTER_LO(0)) / 8;
+  if (index == KA_CNT_FORCED_SLOTS || counters_written_ || count_history_.size() < 5) return;
+  const uint64_t lower = count_history_[count_history_.size() - 5][index];
+  const uint64_t upper = count_history_.back()[index];
+  ++bounded_reads_;
+  if (uint32_t(value - uint32_t(lower)) > upper - lower)
+    error("counter %u read %u, outside the events %llu to %llu of the last cycles", index, value,
+          (unsigned long long)lower, (unsigned long long)upper);
+}
+
 void Env::finish() {
   if (rst_n_) {
-    std::printf("summary: %llu verdicts checked, %llu commits, %llu cycles\n", (unsigned long long)verdicts_seen_,
-                (unsigned long long)generations_.commits(), (unsigned long long)cycle_);
+    std::printf("summary: %llu verdicts checked, %llu commits, %llu cycles, %llu counter reads bounded\n",
+                (unsigned long long)verdicts_seen_, (unsigned long long)generations_.commits(),
+                (unsigned long long)cycle_, (unsigned long long)bounded_reads_);
   }
 }
 
@@ -477,6 +544,8 @@ bool Env::apb_sample() {
   apb.results[apb.op.handle] = result;
   apb.state = ApbPort::State::idle;
   const ApbPort::Op &op = apb.op;
+  if (!op.write && !result.slverr) check_counter_read(op.addr, result.data);
+  if (op.write && !result.slverr && op.addr >= KA_REG_COUNTER_LO(0) && op.addr < KA_MAP_END) counters_written_ = true;
   if (!op.write || result.slverr) return true;
 
   // Effects that the harness tracks
@@ -489,6 +558,10 @@ bool Env::apb_sample() {
       error("COMMIT written without a reference program");
     } else {
       generations_.commit(posted->second.first, posted->second.second);
+      if (trace_) {
+        std::printf("trace: cycle %llu commit of generation %u\n", (unsigned long long)cycle_, generations_.current());
+        for (const ka::Rule &rule : posted->second.first.rules) std::printf("  %s\n", ka::rule_text(rule).c_str());
+      }
       commits_posted_.erase(posted);
     }
   }
@@ -572,6 +645,7 @@ void Env::sample() {
   // s_pkt
   const bool ready = dut.s_pkt_tready_o;
   if (valid_ && !ready && released) {
+    ++stalls_;
     ++figures_.in_stalls;
     figures_.mid_frame_stalls += in_frame_;
   }
@@ -593,7 +667,10 @@ void Env::sample() {
       figures_.last_accept = cycle_;
     }
     const bool legal = beat_.last ? beat_.keep != 0 && (beat_.keep & (beat_.keep + 1)) == 0 : beat_.keep == 0xFFFFFFFFu;
-    if (!legal && frame_fault_ < 0) frame_fault_ = int(frame_beats_);
+    if (!legal && frame_fault_ < 0) {
+      frame_fault_ = int(frame_beats_);
+      fault_keep_ = beat_.keep;
+    }
     ++frame_beats_;
     const unsigned lanes = beat_.last ? kept_lanes(beat_.keep) : 32;
     for (unsigned lane = 0; lane < lanes; ++lane)
@@ -601,6 +678,13 @@ void Env::sample() {
     if (beat_.last) {
       Expected &want = expected_.back();
       const ka::Key key = ka::frame_key(frame_bytes_, frame_fault_, frame_user_, frame_port_mode_);
+      if (trace_) {
+        std::printf("trace: cycle %llu packet %llu: %zu bytes, fault on beat %d (keep 0x%08x), key %s\n  ",
+                    (unsigned long long)cycle_, (unsigned long long)want.index, frame_bytes_.size(), frame_fault_,
+                    frame_fault_ >= 0 ? fault_keep_ : 0u, key.text().c_str());
+        for (size_t i = 0; i < frame_bytes_.size() && i < 128; ++i) std::printf("%02x", frame_bytes_[i]);
+        std::printf("\n");
+      }
       if (want.checked) {
         if (!(key == want.key))
           error("packet %llu: verdict left before its key's bytes, keyed as %s, the whole frame keys as %s",
@@ -639,6 +723,8 @@ void Env::sample() {
 
   apb_sample();
   check_stable();
+  count_history_.push_back(counter_events());
+  if (count_history_.size() > 8) count_history_.pop_front();
 }
 
 // s_pkt_tready_o must not follow s_pkt_tvalid_i

@@ -13,6 +13,7 @@
 #include "../common/harness.h"
 #include "ka_build.h"
 #include "ka_model.h"
+#include "kt_acl_driver.h"
 #include "tb_pcap.h"
 
 class Vkt_acl_top;
@@ -153,6 +154,16 @@ class Env : public harness::Log {
   // Wait until STATUS shows OLD_LIVE clear, so that rows of the retired program may be reused
   void wait_old_retired();
 
+  // THE DRIVER'S BUS: every COMMIT it writes takes `reference` as its program.
+  // With reset_after set, a reset is made before that many more accesses.
+  KtAclBus &bus();
+  void set_reference(const ka::Program &reference) { reference_ = reference; }
+  void reset_after(unsigned accesses) {
+    reset_after_ = int(accesses);
+    reset_made_ = false;
+  }
+  bool reset_made() const { return reset_made_; }
+
   // CHECKS
   void drain(uint64_t timeout = 200000);
   void check_counters();
@@ -189,6 +200,8 @@ class Env : public harness::Log {
   void check_stable();
   void check_ready_independent();
   void check_verdict(uint64_t word);
+  std::array<uint64_t, 9> counter_events() const;
+  void check_counter_read(uint16_t addr, uint32_t value);
 
   Options options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -196,6 +209,7 @@ class Env : public harness::Log {
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 4000000;
+  bool trace_ = false;  // KA_TRACE set: every frame and verdict printed
 
   // reset
   bool rst_n_ = false;
@@ -219,6 +233,7 @@ class Env : public harness::Log {
   uint8_t frame_user_ = 0;
   unsigned frame_beats_ = 0;
   int frame_fault_ = -1;
+  uint32_t fault_keep_ = 0;
   bool frame_port_mode_ = false;
   std::deque<Expected> expected_;
   std::deque<Source::Beat> pkt_expected_;
@@ -227,6 +242,10 @@ class Env : public harness::Log {
   std::vector<ka::Verdict> verdict_log_;
   std::array<uint64_t, 9> counts_{};  // counter events seen at the ports
   uint64_t rule_rows_ = 0;            // rule rows accepted since reset
+  uint64_t stalls_ = 0;               // input stall cycles since reset
+  std::deque<std::array<uint64_t, 9>> count_history_;  // counter events up to each of the last cycles
+  bool counters_written_ = false;
+  uint64_t bounded_reads_ = 0;  // counter reads checked in traffic
 
   // sinks
   Ready ready_pkt_;
@@ -241,6 +260,13 @@ class Env : public harness::Log {
   std::unique_ptr<ApbPort> apb_;
   Figures figures_;
   std::vector<void *> level_memories_;  // VPI handles, level 1 at index 1
+
+  // driver
+  std::unique_ptr<KtAclBus> bus_;
+  ka::Program reference_;
+  int reset_after_ = -1;
+  bool reset_made_ = false;
+  friend class DriverBus;
 };
 
 // TEST REGISTRY

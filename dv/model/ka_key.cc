@@ -187,24 +187,29 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
       return key;
     }
 
-    // A fragment header is always 8 bytes; its offset needs bytes 2 and 3
+    // A header is read with the bytes the walk needs from it, its Next Header
+    // and Hdr Ext Len, or for a fragment header also the offset in bytes 2
+    // and 3. One that starts at byte 56, or is cut before those bytes, is not.
     const bool fragment = next == 44;
     const size_t needed = fragment ? 4 : 2;
     if (walked >= kExtLimit || received < header + needed) {
       key.l4 = L4State::unknown;
       return key;
     }
+
+    // Its Next Header field is the last one read from here on, even if the
+    // header then runs past byte 56 or past the frame's end
+    key.proto = frame[header];
     const size_t length = fragment ? 8 : (size_t(frame[header + 1]) + 1) * 8;
     if (walked + length > kExtLimit) {
       key.l4 = L4State::unknown;
       return key;
     }
-    next = frame[header];
     if (fragment && (be16(frame, header + 2) >> 3) != 0) {
-      key.proto = next;
       key.l4 = L4State::absent;
       return key;
     }
+    next = frame[header];
     walked += length;
   }
 }

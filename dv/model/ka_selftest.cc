@@ -444,11 +444,14 @@ void test_keys() {
   want[1] = 0;
   want[2] = 0;
   expect_chunks(frame_key(past_limit, -1, 0, true), want, "64 bytes of extension headers");
-  // 48 bytes of hop-by-hop, then 16 of destination options running past byte 56
+  // 48 bytes of hop-by-hop, then 16 of destination options running past byte
+  // 56, whose Next Header field (6) is the last one read
   const std::string hbh48 = "3c05 0104" + std::string(88, '0');
   const std::string dst16 = "0601 010c" + std::string(24, '0');
   const auto across = padded(hex(kMacs + "86dd" + ipv6_header("00", 84) + hbh48 + dst16 + kTcpPorts));
-  expect_chunks(frame_key(across, -1, 0, true), want, "a header across byte 56");
+  auto across_want = want;
+  across_want[0] = 0x1406;
+  expect_chunks(frame_key(across, -1, 0, true), across_want, "a header across byte 56");
   // ICMPv6 behind one header: absent with next header 58
   const auto icmp6 = padded(hex(kMacs + "86dd" + ipv6_header("3c", 16) + options8("3a") + "8000 0000 0000 0000"));
   want = ipv6_want;
@@ -464,10 +467,21 @@ void test_keys() {
   want[1] = 0;
   want[2] = 0;
   expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut inside the ports");
-  // Cut inside the walk: unknown with the last next header read
+  // Cut inside the walk: unknown with the last next header read, that of the
+  // header cut short once its first two bytes arrived, else the one naming it
+  short6.assign(frame6.begin(), frame6.begin() + 14 + 40 + 2);
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after two bytes of an extension header");
   short6.assign(frame6.begin(), frame6.begin() + 14 + 40 + 1);
   want[0] = 0x143C;
-  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut inside an extension header");
+  expect_chunks(frame_key(short6, -1, 0, true), want, "IPv6 cut after one byte of an extension header");
+  // A fragment header is read with its offset, four bytes
+  const auto frag_first = hex(kMacs + "86dd" + ipv6_header("2c", 28) + "06 00 0000 12345678" + kTcpPorts);
+  std::vector<uint8_t> short_frag(frag_first.begin(), frag_first.begin() + 14 + 40 + 3);
+  want[0] = 0x142C;
+  expect_chunks(frame_key(short_frag, -1, 0, true), want, "IPv6 cut after three bytes of a fragment header");
+  short_frag.assign(frag_first.begin(), frag_first.begin() + 14 + 40 + 4);
+  want[0] = 0x1406;
+  expect_chunks(frame_key(short_frag, -1, 0, true), want, "IPv6 cut after four bytes of a fragment header");
   short6.assign(frame6.begin(), frame6.begin() + 14 + 39);
   expect_equal(unsigned(frame_key(short6, -1, 0, true).kind), unsigned(FrameKind::unparsed),
                "IPv6 cut before the end of the destination address");
