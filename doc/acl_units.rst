@@ -192,6 +192,55 @@ commit request to commit                          224 cycles    33 cycles
 The issue-to-verdict limit is the specification's latency budget from issue
 on, so the 64 cycles from the first beat are measured at the top level.
 
+Synthesis
+---------
+
+We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
+``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
+to macros and no product is built.
+
+=======================================  ====================
+Figure                                   Result
+=======================================  ====================
+worst setup slack before repair          +77.7 ps
+worst slack, estimate of the layout      +56 ps
+worst slack in ``u_walk``                +654.6 ps
+worst slack in ``u_match``               +571.8 ps
+cells                                    56,174
+flops                                    11,937
+area                                     68,441 um2, of which
+                                         60,369 in macros
+macros (2,048 x 39)                      18
+multipliers                              0
+=======================================  ====================
+
+The worst path is in the register unit, from a counter event to the
+completer's high-word latch. The pipeline's worst paths are a level memory's
+output through the chunk select and mask into the next address, and a leaf
+register through the read plan into the rule memory's address.
+
+Key unit
+--------
+
+``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
+admission depth of four, followed by the key FIFO. The parser's own two-entry
+slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
+parser's. Its configuration is zero apart from ``port_mode_i``, which the
+parser samples at each first beat, and its time input is tied to zero.
+
+The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
+key. We feed its level back to the parser as the metadata level, so a first
+beat is admitted only while the keys queued and the keys being built are fewer
+than four. The FIFO therefore never holds more than four keys and a push never
+meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
+the walk sees every frame in order. ``in_stall_o`` is the input's valid and
+not ready in the same cycle.
+
+We count the key's latency from the edge that accepts a frame's first beat to
+the first edge at which the walk can pop the key, with an idle unit and
+outputs ready.
+
+===============================================  ==========  ========
 Frame                                            Budget      Measured
 ===============================================  ==========  ========
 two VLAN tags, IPv6, 56 bytes of extension       11 cycles   9 cycles
@@ -310,53 +359,3 @@ IPv6 chains that end as L4 state unknown because a header runs past byte 56.
 The parser keys the next header field of that header, and the model keys the
 next header that named it. The specification does not yet say which one is
 "the last next header read".
-=======
-Synthesis
----------
-
-We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
-``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
-to macros and no product is built.
-
-=======================================  ====================
-Figure                                   Result
-=======================================  ====================
-worst setup slack before repair          +77.7 ps
-worst slack, estimate of the layout      +56 ps
-worst slack in ``u_walk``                +654.6 ps
-worst slack in ``u_match``               +571.8 ps
-cells                                    56,174
-flops                                    11,937
-area                                     68,441 um2, of which
-                                         60,369 in macros
-macros (2,048 x 39)                      18
-multipliers                              0
-=======================================  ====================
-
-The worst path is in the register unit, from a counter event to the
-completer's high-word latch. The pipeline's worst paths are a level memory's
-output through the chunk select and mask into the next address, and a leaf
-register through the read plan into the rule memory's address.
-
-Key unit
---------
-
-``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
-admission depth of four, followed by the key FIFO. The parser's own two-entry
-slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
-parser's. Its configuration is zero apart from ``port_mode_i``, which the
-parser samples at each first beat, and its time input is tied to zero.
-
-The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
-key. We feed its level back to the parser as the metadata level, so a first
-beat is admitted only while the keys queued and the keys being built are fewer
-than four. The FIFO therefore never holds more than four keys and a push never
-meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
-the walk sees every frame in order. ``in_stall_o`` is the input's valid and
-not ready in the same cycle.
-
-We count the key's latency from the edge that accepts a frame's first beat to
-the first edge at which the walk can pop the key, with an idle unit and
-outputs ready.
-
-===============================================  ==========  =
