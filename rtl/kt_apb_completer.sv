@@ -60,28 +60,36 @@ module kt_apb_completer
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  logic               access;
-  logic               strb_all;
-  logic               err;
-  logic               block_err;
-  logic               cnt_err;
+  logic                   access;
+  logic                   strb_all;
+  logic                   err;
+  logic                   block_err;
+  logic                   cnt_err;
 
-  logic               sel_cnt;
-  logic               sel_high;
-  logic [CntIdxW-1:0] cnt_idx;
-  logic               cnt_write_low;
-  logic               cnt_write_high;
-  logic               cnt_read_low;
+  logic                   sel_cnt;
+  logic                   sel_high;
+  logic [    CntIdxW-1:0] cnt_idx;
+  logic                   cnt_write_low;
+  logic                   cnt_write_high;
+  logic                   cnt_read_low;
 
-  logic [  HalfW-1:0] low_q          [NumCounters];
-  logic [  HalfW-1:0] high_q         [NumCounters];
-  logic [  HalfW-1:0] latch_q;
-  logic [  HalfW-1:0] low_rdata;
-  logic [  HalfW-1:0] high_rdata;
-  logic [  HalfW-1:0] high_word;
-  logic [CntAddW-1:0] add_sel;
-  logic [  HalfW-1:0] rdata;
-  logic               unused_prot;
+  logic [      HalfW-1:0] low_q          [NumCounters];
+  logic [      HalfW-1:0] high_q         [NumCounters];
+  logic [      HalfW-1:0] latch_q;
+  logic                   latch_carry_q;
+  logic [NumCounters-1:0] carry_q;
+  logic                   write_q;
+  logic [    CntIdxW-1:0] write_idx_q;
+  logic [      HalfW-1:0] wdata_q;
+  logic [    CntAddW-1:0] write_add;
+  logic [        HalfW:0] write_sum;
+  logic                   carry_word;
+  logic [      HalfW-1:0] low_rdata;
+  logic [      HalfW-1:0] high_rdata;
+  logic [      HalfW-1:0] high_word;
+  logic [    CntAddW-1:0] add_sel;
+  logic [      HalfW-1:0] rdata;
+  logic                   unused_prot;
 
   // ---------------------------------------------------------------------------
   // ACCESS
@@ -124,66 +132,106 @@ module kt_apb_completer
   assign cnt_read_low = access && !pwrite_i && sel_cnt && !sel_high;
 
   always_comb begin
-    low_rdata = '0;
+    low_rdata  = '0;
+    high_word  = '0;
+    carry_word = 1'b0;
+    add_sel    = '0;
     for (int c = 0; c < NumCounters; c++) begin
       if (cnt_idx == CntIdxW'(c)) begin
-        low_rdata = low_q[c];
+        low_rdata  = low_q[c];
+        high_word  = high_q[c];
+        carry_word = carry_q[c];
+        add_sel    = cnt_add_i[c];
       end
     end
   end
 
-  always_comb begin
-    high_word = '0;
-    add_sel   = '0;
-    for (int c = 0; c < NumCounters; c++) begin
-      if (cnt_idx == CntIdxW'(c)) begin
-        high_word = high_q[c];
-        add_sel   = cnt_add_i[c];
-      end
-    end
-  end
-
+  // A count whose carry is still on its way to the high word is latched with
+  // the carry beside it, and the latch adds it in the next cycle. APB puts a
+  // setup phase before the next access, so no access ever sees the latch
+  // unresolved.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      latch_q <= '0;
+      latch_q       <= '0;
+      latch_carry_q <= 1'b0;
     end else if (cnt_write_high) begin
-      latch_q <= pwdata_i;
+      latch_q       <= pwdata_i;
+      latch_carry_q <= 1'b0;
     end else if (cnt_read_low) begin
-      latch_q <= high_word;
+      latch_q       <= high_word;
+      latch_carry_q <= carry_word;
+    end else if (latch_carry_q) begin
+      latch_q       <= latch_q + 1'b1;
+      latch_carry_q <= 1'b0;
     end
   end
 
   assign high_rdata = latch_q;
 
-  // INCREMENT
-  // The low word adds the increment and the high word takes the carry in the
-  // same cycle. The high word's increment does not wait for the carry, so the
-  // path is one 32-bit add and a select, and a count is never seen half
-  // carried. A write in the cycle of an increment wins, and that increment is
-  // lost.
-  for (genvar c = 0; c < NumCounters; c++) begin : g_counter
-    logic [HalfW:0] low_sum;
-    logic           write_this;
+  // LOW-WORD WRITE
+  // The write is registered and lands in the cycle after its access phase,
+  // which keeps the address decode off the counters' inputs. The written
+  // word then takes that cycle's increment on an adder of its own, so of all
+  // increments only the one that lands at the end of the access phase is
+  // lost, as if the write had won there. The latch cannot change in that
+  // cycle either.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q     <= 1'b0;
+      write_idx_q <= '0;
+      wdata_q     <= '0;
+    end else begin
+      write_q <= cnt_write_low;
+      if (cnt_write_low) begin
+        write_idx_q <= cnt_idx;
+        wdata_q     <= pwdata_i;
+      end
+    end
+  end
 
+  always_comb begin
+    write_add = '0;
+    for (int c = 0; c < NumCounters; c++) begin
+      if (write_idx_q == CntIdxW'(c)) begin
+        write_add = cnt_add_i[c];
+      end
+    end
+  end
+
+  assign write_sum = {1'b0, wdata_q} + (HalfW + 1)'(write_add);
+
+  // INCREMENT
+  // The low word adds the increment and registers its carry, and the high
+  // word takes the carry one cycle later, so no path holds more than one
+  // 32-bit add. A carry pending for a count that a write replaces is dropped.
+  for (genvar c = 0; c < NumCounters; c++) begin : g_counter
+    logic           write_this;
+    logic [HalfW:0] low_sum;
+    logic [HalfW:0] low_next;
+
+    assign write_this = write_q && (write_idx_q == CntIdxW'(c));
     assign low_sum = {1'b0, low_q[c]} + (HalfW + 1)'(cnt_add_i[c]);
-    assign write_this = cnt_write_low && (cnt_idx == CntIdxW'(c));
+    assign low_next = write_this ? write_sum : low_sum;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        low_q[c]  <= '0;
-        high_q[c] <= '0;
-      end else if (write_this) begin
-        low_q[c]  <= pwdata_i;
-        high_q[c] <= latch_q;
-      end else if (cnt_add_i[c] != '0) begin
-        low_q[c] <= low_sum[HalfW-1:0];
-        if (low_sum[HalfW]) begin
+        low_q[c]   <= '0;
+        high_q[c]  <= '0;
+        carry_q[c] <= 1'b0;
+      end else begin
+        carry_q[c] <= low_next[HalfW];
+        if (write_this || (cnt_add_i[c] != '0)) begin
+          low_q[c] <= low_next[HalfW-1:0];
+        end
+        if (write_this) begin
+          high_q[c] <= latch_q;
+        end else if (carry_q[c]) begin
           high_q[c] <= high_q[c] + 1'b1;
         end
       end
     end
 
-    `KT_COVER(carry_into_high, cnt_add_i[c] != '0 && low_sum[HalfW] && !write_this)
+    `KT_COVER(carry_into_high, carry_q[c] && !write_this)
   end
 
   // ---------------------------------------------------------------------------
@@ -209,8 +257,13 @@ module kt_apb_completer
     `KT_COVER(access_held, psel_i && penable_i && hold_i)
   end
 
+  // Delayed writes and latch carries land outside every access phase
+  `KT_ASSERT_ALWAYS(write_outside_access, !(write_q && psel_i && penable_i))
+  `KT_ASSERT_ALWAYS(latch_carry_outside_access, !(latch_carry_q && psel_i && penable_i))
+
   `KT_COVER(low_read_on_increment, cnt_read_low && (add_sel != '0))
   `KT_COVER(low_write_on_increment, cnt_write_low && (add_sel != '0))
   `KT_COVER(high_write, cnt_write_high)
+  `KT_COVER(low_read_on_carry, cnt_read_low && carry_word)
 
 endmodule

@@ -291,6 +291,20 @@ module tb_apb_completer;
     join
   endtask
 
+  // A read or write whose setup phase meets one increment of counter c
+  task automatic access_after_add(input logic [11:0] a, input bit write, input logic [31:0] d,
+                                  input int c, input int add, output logic [31:0] data);
+    bit err;
+    fork
+      apb(a, write, d, 4'hF, data, err);
+      begin
+        cnt_add[c] = AddW'(add);
+        step();
+        cnt_add[c] = '0;
+      end
+    join
+  endtask
+
   task automatic preset(input int c, input logic [63:0] value);
     wr_is(high_word(c), value[63:32], 1'b0);
     wr_is(low_word(c), value[31:0], 1'b0);
@@ -380,6 +394,24 @@ module tb_apb_completer;
     rd_is(high_word(1), 32'h0000_0005);
     rd_is(low_word(1), 32'h0000_0001);
     rd_is(high_word(1), 32'h0000_0006);
+
+    // Low word read in the cycle right after an increment carried out of it
+    preset(1, 64'h0000_0009_FFFF_FFFE);
+    access_after_add(low_word(1), 1'b0, '0, 1, 3, data);
+    check(data === 32'h0000_0001, $sformatf("low word 0x%08h after a carry", data));
+    rd_is(high_word(1), 32'h0000_000A);
+
+    // Low word writes in the cycle right after a carry and in the cycle of
+    // one, whose carry belongs to the count the write replaces
+    for (int phase = 0; phase < 2; phase++) begin
+      preset(1, 64'h0000_0009_FFFF_FFFE);
+      wr_is(high_word(1), 32'h0000_0020, 1'b0);
+      if (phase == 0) access_after_add(low_word(1), 1'b1, 32'h0000_0030, 1, 3, data);
+      else access_with_add(low_word(1), 1'b1, 32'h0000_0030, 1, 3, data);
+      read_count(1, value);
+      check(value === 64'h0000_0020_0000_0030, $sformatf(
+            "count 0x%016h after a write in phase %0d", value, phase));
+    end
 
     // Carry between the two reads of one count
     preset(0, 64'h0000_00AB_FFFF_FFF0);
