@@ -148,6 +148,7 @@ module kt_pol_regs
 
   kp_evt_t                           evt_q;
   cnt_add_t                          cnt_add;
+  cnt_add_t                          cnt_add_q;
 
   logic            [      DataW-1:0] rdata;
 
@@ -181,7 +182,7 @@ module kt_pol_regs
     .access_o    (access),
     .wr_en_o     (wr_en),
     .rd_en_o     (),
-    .cnt_add_i   (cnt_add)
+    .cnt_add_i   (cnt_add_q)
   );
 
   // ADDRESS DECODE
@@ -425,6 +426,17 @@ module kt_pol_regs
     cnt_add[CntTimeSteps] = CntAddW'(evt_q.time_step);
     cnt_add[CntLenSat]    = CntAddW'(evt_q.len_sat);
     cnt_add[CntPvdOut]    = CntAddW'(evt_q.pvd_out);
+  end
+
+  // The amounts are registered as well, which keeps the colour decode and the
+  // byte select off the counters' add. An event lands three cycles after its
+  // cycle. Bits that are always zero leave no flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_add_q <= '0;
+    end else begin
+      cnt_add_q <= cnt_add;
+    end
   end
 
   // ---------------------------------------------------------------------------
