@@ -243,10 +243,20 @@ the block may ask for, which an assertion checks.
   in the register files before, so ``prdata_o`` and ``pslverr_o`` show no
   extra cycle. ``prdata_o`` is zero outside a read that ends without error.
 * A counter is a low and a high register of 32 bits. The low word adds the
-  increment, and the high word takes the carry in the same cycle from an
-  incrementer that runs beside the low add. The path is one 32-bit add and a
-  select, and no count is ever seen half carried. The latch that pairs the
-  two words is one register for the whole bank.
+  increment and registers its carry, and the high word adds the carry one
+  cycle later, so no path holds more than one 32-bit add. A low-word read
+  latches the high word together with a carry still on its way, and the
+  latch adds that carry in the next cycle, which is always a setup or idle
+  cycle of the bus. The latch is one register for the whole bank.
+* A low-word write is registered and lands in the cycle after its access
+  phase, so the address decode stays off the counters' inputs. One shared
+  adder adds that cycle's increment to the written word, and a carry pending
+  for the replaced count is dropped. To software this is the write winning
+  over the increment that ends its access phase.
+* ``kt_pol_regs`` registers its counter amounts once more after its event
+  record, because the colour decode and the byte select in front of a 32-bit
+  add did not meet the clock. Its events land three cycles after their
+  cycle, within the four of the specification.
 * Event logic of other units stays off the adder because the blocks register
   their counter inputs first, ``kt_regs`` as event bits and ``kt_pol_regs``
   as its event record.
