@@ -235,9 +235,9 @@ The parameters are ``NumCounters``, ``CntAddW``, ``CntBase`` (aligned to a
 power of two that holds all counter words) and ``HoldMax``, the longest hold
 the block may ask for, which an assertion checks.
 
-* ``pready_o`` is high out of reset unless ``hold_i`` is high. Without a hold every
-  access has zero wait states, and an access held in reset completes in the
-  first cycle out of it. ``wr_en_o`` and ``rd_en_o`` pulse only in the cycle
+* ``pready_o`` is high out of reset unless ``hold_i`` is high. Without a
+  hold every access has zero wait states, and an access held in reset
+  completes in the first cycle out of it. ``wr_en_o`` and ``rd_en_o`` pulse only in the cycle
   that ends the access, so a held write takes effect once.
 * The response is combinational from ``paddr_i`` and the block's decode, as
   in the register files before, so ``prdata_o`` and ``pslverr_o`` show no
@@ -253,13 +253,12 @@ the block may ask for, which an assertion checks.
   adder adds that cycle's increment to the written word, and a carry pending
   for the replaced count is dropped. To software this is the write winning
   over the increment that ends its access phase.
-* ``kt_pol_regs`` registers its counter amounts once more after its event
-  record, because the colour decode and the byte select in front of a 32-bit
-  add did not meet the clock. Its events land three cycles after their
-  cycle, within the four of the specification.
-* Event logic of other units stays off the adder because the blocks register
-  their counter inputs first, ``kt_regs`` as event bits and ``kt_pol_regs``
-  as its event record.
+* The blocks register their counter inputs, so the event logic of other
+  units stays off the adder. ``kt_regs`` registers its event bits.
+  ``kt_pol_regs`` registers its event record and then the amounts, because
+  the colour decode and the byte select in front of a 32-bit add did not
+  meet the clock. Its events land three cycles after their cycle, within the
+  four of the specification.
 
 The ACL's register unit is meant to use ``hold_i`` for a row's last word that
 finds its pending register full and for a COMMIT that waits for older

@@ -208,7 +208,11 @@ Registers, backpressure and reset
      - A CTRL or ENT_THR write and a counter read in the cycle of a first
        beat.
    * - ``regs_counters``
-     - Every counter, read while traffic runs and after it settles.
+     - Every counter, both words, read while traffic runs and after it
+       settles.
+   * - ``regs_counter_preset``
+     - Counters preset near 2^32 and 2^64 through their two words, carried
+       and wrapped by traffic, and read in pairs while it runs.
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
@@ -658,7 +662,10 @@ Engine unit testbenches
        flow control of ``kt_pol_rate``, in the simulator and in Verilator.
    * - pol-regs
      - ``kt_pol_regs`` against a model of its register map, in the simulator
-       and in Verilator, and ``sw/kt_pol_regs.h`` against the map.
+       and in Verilator, and ``sw/kt_pol_regs.h`` against the map. The
+       counter cases of the regs bench are repeated with byte amounts, and
+       ``regs_counter_preset`` of ``make test-pol`` presets counters near
+       2^32 and 2^64 and lets traffic carry and wrap them.
    * - pol-pipe
      - ``kt_pol_pipe`` and ``kt_pol_table`` against a serial reference of the
        metering rules, in the simulator only.
