@@ -850,6 +850,30 @@ module tb_pol_regs;
     rd_is(cnt_low(BYTES_GREEN + 2), 32'h0000_BFED);
     rd_is(cnt_high(BYTES_GREEN + 2), 32'h0000_0000);
 
+    // Reads of a count whose low word has just carried, with the frame a
+    // varying number of cycles ahead of the read
+    for (int offset = 0; offset < 6; offset++) begin
+      wr(cnt_high(BYTES_GREEN + 1), 32'h0000_0001);
+      wr(cnt_low(BYTES_GREEN + 1), 32'hFFFF_FFF0);
+      e.colour = KP_YELLOW;
+      e.len    = KP_LEN_W'(100);
+      fork
+        begin
+          evt = e;
+          step();
+          evt = '0;
+        end
+        begin
+          step(offset);
+          rd(cnt_low(BYTES_GREEN + 1), v);
+          rd(cnt_high(BYTES_GREEN + 1), v);
+        end
+      join
+      step(6);
+      rd_is(cnt_low(BYTES_GREEN + 1), 32'h0000_0054);
+      rd_is(cnt_high(BYTES_GREEN + 1), 32'h0000_0002);
+    end
+
     // A preset and reads with one green frame landing in each cycle around them
     e.colour = KP_GREEN;
     e.len    = KP_LEN_W'(100);

@@ -958,6 +958,19 @@ module tb;
     rd_is(cnt_low(HITS), 32'h0000_0000);
     rd_is(cnt_high(HITS), 32'h0000_0001);
 
+    // A low-word read in the cycle right after an increment carried out of
+    // the low word returns the new count, high word included
+    wr_is(cnt_high(HITS), 32'h0000_0004, 1'b0);
+    wr_is(cnt_low(HITS), 32'hFFFF_FFFF, 1'b0);
+    fork
+      pulse_evt(e, 1);  // counted at the end of the read's setup phase
+      begin
+        step();
+        rd_is(cnt_low(HITS), 32'h0000_0000);
+      end
+    join
+    rd_is(cnt_high(HITS), 32'h0000_0005);
+
     // Preset near 2^64 and wrapped by traffic
     e         = '0;
     e.vrd_out = 1'b1;
