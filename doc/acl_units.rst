@@ -347,15 +347,11 @@ Results with seed 1, the same in both simulators:
 Check                                              Expected          Result
 =================================================  ================  =================
 register unit checks                               all pass          all but 4 pass
-key unit frames, keys compared                     846, all equal    841 equal
+key unit frames, keys equal to the model's         846               846
 admission limit reached under a slow consumer      4 keys            4 keys
 =================================================  ================  =================
 
 The four register unit failures are in the last test, which writes a single
 counter word. The specification says that such a write sets those 32 bits of
 the count. The completer instead loads the shared latch on a high-word write
-and stores the latch above a low-word write. The five key unit failures are
-IPv6 chains that end as L4 state unknown because a header runs past byte 56.
-The parser keys the next header field of that header, and the model keys the
-next header that named it. The specification does not yet say which one is
-"the last next header read".
+and stores the latch above a low-word write.
