@@ -22,3 +22,17 @@ $(BUILD)/acl_regs-vl/Vtb_acl_regs: $(ACL_REGS_SRCS) $(ROOT)/rtl/kt_assert.svh \
 
 test-acl-regs-vl: $(BUILD)/acl_regs-vl/Vtb_acl_regs
 	$< +verilator+seed+$(SEED) +verilator+rand+reset+2 +seed=$(SEED)
+
+# The software header against the package's register map
+.PHONY: test-acl-header
+UNIT_TESTS += test-acl-header
+
+$(BUILD)/acl_header-vl/Vtb_acl_header: $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_acl_pkg.sv \
+  $(ACL_REGS_DIR)/tb_acl_header.sv $(ACL_REGS_DIR)/acl_header_dpi.cc $(ROOT)/sw/kt_acl_regs.h
+	mkdir -p $(@D)
+	$(VERILATOR) --binary -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS "-I$(ROOT)/sw" \
+	  $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_acl_pkg.sv $(ACL_REGS_DIR)/tb_acl_header.sv \
+	  $(ACL_REGS_DIR)/acl_header_dpi.cc --top-module tb_acl_header -Mdir $(@D)
+
+test-acl-header: $(BUILD)/acl_header-vl/Vtb_acl_header
+	$<
