@@ -328,7 +328,9 @@ preset near 2^64 and wrapped, a carry into bit 32 between the two reads,
 reads and writes in cycles of increments, an access held in reset and one in
 the first cycle after it, a reset during a commit's wait with a row pending,
 and 1,500 random accesses. ``pready_o`` is checked in every access cycle
-against the wait rule.
+against the wait rule. ``make test-acl-header`` compares the offsets, counter
+numbers and field positions of ``sw/kt_acl_regs.h`` with those of
+``kt_acl_pkg``.
 
 ``make test-acl-key`` and ``make test-acl-key-vl`` run the key unit's bench.
 Frames come from the ACL model's frame builder (the parser cases of the model
