@@ -1,6 +1,7 @@
 #include "kt_acl_compile.h"
 
 #include <algorithm>
+#include <bitset>
 #include <chrono>
 #include <cmath>
 #include <set>
@@ -32,6 +33,8 @@ constexpr Field kVersionField = {10, 1, 2};
 constexpr Field kPortField = {8, 2, 4};
 
 constexpr unsigned kBits0 = 13;  // chunk 0 bits a key can set
+constexpr unsigned kL4Present = 0;
+constexpr uint8_t kTransports[] = {6, 17};  // TCP and UDP
 
 uint16_t address_chunk(const KtAclAddr &address, unsigned index)
 {
@@ -64,13 +67,41 @@ uint32_t field_values(const Field &field, uint16_t mask, uint16_t value)
   return set;
 }
 
+bool protocol_possible(uint16_t mask, uint16_t value, uint8_t protocol)
+{
+  return ((protocol ^ value) & mask & 0xFF) == 0;
+}
+
+// A key whose L4 state is present carries TCP or UDP. Of the keys of a rule
+// in the region, those are the only ones when `l4` holds present alone.
+bool transport_only(uint32_t l4) { return l4 == 1u << kL4Present; }
+
+bool protocol_meets(const Shape &shape, uint32_t l4, uint16_t mask, uint16_t value)
+{
+  if (!shape.any_protocol && !protocol_possible(mask, value, shape.protocol)) return false;
+  if (!transport_only(l4)) return true;
+  for (uint8_t protocol : kTransports)
+    if ((shape.any_protocol || shape.protocol == protocol) && protocol_possible(mask, value, protocol)) return true;
+  return false;
+}
+
+// Whether every protocol a key of the region can carry, with L4 states `l4`, is `protocol`
+bool protocol_fixed(uint32_t l4, uint16_t mask, uint16_t value, uint8_t protocol)
+{
+  if (!transport_only(l4)) return (mask & 0xFF) == 0xFF && (value & 0xFF) == protocol;
+  for (uint8_t other : kTransports)
+    if (other != protocol && protocol_possible(mask, value, other)) return false;
+  return true;
+}
+
 bool chunk0_meets(const Shape &shape, uint16_t mask, uint16_t value)
 {
   if (value & mask & kZeroBits0) return false;
-  if (!(field_values(kL4Field, mask, value) & shape.l4)) return false;
+  const uint32_t l4 = field_values(kL4Field, mask, value) & shape.l4;
+  if (!l4) return false;
   if (!(field_values(kVersionField, mask, value) & shape.versions)) return false;
   if (!(field_values(kPortField, mask, value) & shape.ports)) return false;
-  return shape.any_protocol || ((shape.protocol ^ value) & mask & 0xFF) == 0;
+  return protocol_meets(shape, l4, mask, value);
 }
 
 bool chunk0_covers(const Shape &shape, uint16_t mask, uint16_t value)
@@ -80,7 +111,7 @@ bool chunk0_covers(const Shape &shape, uint16_t mask, uint16_t value)
   const uint32_t ports = field_values(kPortField, mask, value);
   if ((l4 & ~uint32_t(shape.l4)) || (versions & ~uint32_t(shape.versions)) || (ports & ~uint32_t(shape.ports)))
     return false;
-  return shape.any_protocol || ((mask & 0xFF) == 0xFF && (value & 0xFF) == shape.protocol);
+  return shape.any_protocol || protocol_fixed(l4, mask, value, shape.protocol);
 }
 
 // Whether `outer` matches every key of the region that `inner` matches
@@ -90,13 +121,14 @@ bool covers_within(const Shape &outer, const Shape &inner, const Region &region)
     if (outer.low[chunk] > std::max(inner.low[chunk], region.low[chunk])) return false;
     if (outer.high[chunk] < std::min(inner.high[chunk], region.high[chunk])) return false;
   }
-  if (field_values(kL4Field, region.mask0, region.value0) & inner.l4 & ~uint32_t(outer.l4)) return false;
+  const uint32_t l4 = field_values(kL4Field, region.mask0, region.value0) & inner.l4;
+  if (l4 & ~uint32_t(outer.l4)) return false;
   if (field_values(kVersionField, region.mask0, region.value0) & inner.versions & ~uint32_t(outer.versions))
     return false;
   if (field_values(kPortField, region.mask0, region.value0) & inner.ports & ~uint32_t(outer.ports)) return false;
   if (outer.any_protocol) return true;
   if (!inner.any_protocol) return inner.protocol == outer.protocol;
-  return (region.mask0 & 0xFF) == 0xFF && (region.value0 & 0xFF) == outer.protocol;
+  return protocol_fixed(l4, region.mask0, region.value0, outer.protocol);
 }
 
 // An IPv4 key has zeros above bit 31 of both addresses, and a key without L4
@@ -123,6 +155,127 @@ unsigned free_bits(const Region &region, unsigned chunk)
   unsigned bits = 0;
   while ((1u << bits) < size) ++bits;
   return bits;
+}
+
+// KEYS LEFT UNMATCHED
+// A box of keys, each field a range or a set. Rules hidden by the union of
+// earlier rules, which no single earlier rule covers, are found by taking
+// every rule's box away from the region's in list order.
+struct Box {
+  std::array<uint16_t, kChunks> low{};
+  std::array<uint16_t, kChunks> high{};
+  uint32_t l4 = 0;
+  uint32_t versions = 0;
+  uint32_t ports = 0;
+  std::bitset<256> protocols;
+};
+
+constexpr size_t kBoxLimit = 512;
+constexpr size_t kHiddenSearch = 48;
+
+std::bitset<256> protocols_of(const Shape &shape)
+{
+  std::bitset<256> set;
+  if (shape.any_protocol)
+    set.set();
+  else
+    set.set(shape.protocol);
+  return set;
+}
+
+bool box_meets(const Box &box, const Shape &shape, const std::bitset<256> &protocols)
+{
+  for (unsigned chunk = 1; chunk < kChunks; ++chunk)
+    if (shape.low[chunk] > box.high[chunk] || shape.high[chunk] < box.low[chunk]) return false;
+  return (box.l4 & shape.l4) && (box.versions & shape.versions) && (box.ports & shape.ports)
+         && (box.protocols & protocols).any();
+}
+
+// Pieces of the box outside the rule
+void box_subtract(const Box &box, const Shape &shape, const std::bitset<256> &protocols, std::vector<Box> &out)
+{
+  if (!box_meets(box, shape, protocols)) {
+    out.push_back(box);
+    return;
+  }
+  Box rest = box;
+  for (unsigned chunk = 1; chunk < kChunks; ++chunk) {
+    if (rest.low[chunk] < shape.low[chunk]) {
+      Box piece = rest;
+      piece.high[chunk] = uint16_t(shape.low[chunk] - 1);
+      out.push_back(piece);
+      rest.low[chunk] = shape.low[chunk];
+    }
+    if (rest.high[chunk] > shape.high[chunk]) {
+      Box piece = rest;
+      piece.low[chunk] = uint16_t(shape.high[chunk] + 1);
+      out.push_back(piece);
+      rest.high[chunk] = shape.high[chunk];
+    }
+  }
+  auto split_set = [&](uint32_t Box::*field, uint32_t accepted) {
+    if (rest.*field & ~accepted) {
+      Box piece = rest;
+      piece.*field = rest.*field & ~accepted;
+      out.push_back(piece);
+      rest.*field &= accepted;
+    }
+  };
+  split_set(&Box::l4, shape.l4);
+  split_set(&Box::versions, shape.versions);
+  split_set(&Box::ports, shape.ports);
+  if ((rest.protocols & ~protocols).any()) {
+    Box piece = rest;
+    piece.protocols = rest.protocols & ~protocols;
+    out.push_back(piece);
+  }
+}
+
+// Drops from `rules` those that match no key of the region left unmatched by
+// the rules ahead of them. Keeps the list as it is when the boxes grow past
+// the limit.
+void refine(const std::vector<Shape> &shapes, const Region &region, std::vector<uint32_t> &rules)
+{
+  Box whole;
+  whole.low = region.low;
+  whole.high = region.high;
+  whole.versions = field_values(kVersionField, region.mask0, region.value0);
+  whole.ports = field_values(kPortField, region.mask0, region.value0);
+  for (unsigned protocol = 0; protocol < 256; ++protocol)
+    if (protocol_possible(region.mask0, region.value0, uint8_t(protocol))) whole.protocols.set(protocol);
+  const uint32_t l4 = field_values(kL4Field, region.mask0, region.value0);
+
+  // keys with L4 present carry TCP or UDP, the others any protocol
+  std::vector<Box> open;
+  Box present = whole;
+  present.l4 = l4 & (1u << kL4Present);
+  present.protocols.reset();
+  for (uint8_t protocol : kTransports)
+    if (whole.protocols.test(protocol)) present.protocols.set(protocol);
+  if (present.l4 && present.protocols.any()) open.push_back(present);
+  Box other = whole;
+  other.l4 = l4 & ~(1u << kL4Present);
+  if (other.l4 && other.protocols.any()) open.push_back(other);
+
+  std::vector<uint32_t> kept;
+  std::vector<Box> next;
+  for (size_t i = 0; i < rules.size(); ++i) {
+    const Shape &shape = shapes[rules[i]];
+    const std::bitset<256> protocols = protocols_of(shape);
+    bool meets = false;
+    for (const Box &box : open) meets = meets || box_meets(box, shape, protocols);
+    if (!meets) continue;
+    kept.push_back(rules[i]);
+    next.clear();
+    for (const Box &box : open) box_subtract(box, shape, protocols, next);
+    if (next.size() > kBoxLimit) {
+      kept.insert(kept.end(), rules.begin() + long(i) + 1, rules.end());
+      break;
+    }
+    open.swap(next);
+    if (open.empty()) break;
+  }
+  rules.swap(kept);
 }
 
 // SPECIFICITY
@@ -320,6 +473,20 @@ std::vector<Cut> rank_cuts(const std::vector<Shape> &shapes, const std::vector<u
   std::sort(progress.begin(), progress.end(), by_score);
   std::sort(zoom.begin(), zoom.end(), by_score);
   std::vector<Cut> ranked;
+
+  // A wide cut that only narrows a few children is often cheaper as two
+  // steps of half the width, when the levels allow
+  const Scored &best = progress.front();
+  if (best.valid && !last_cut && best.cut.chunk != 0 && best.cut.width >= 4 && levels_left >= 3) {
+    const unsigned half = (best.cut.width + 1) / 2;
+    const Cut step{best.cut.chunk, uint8_t(best.cut.shift + best.cut.width - half), uint8_t(half)};
+    search.evaluate(step, options.quota, candidate);
+    unsigned crowded = 0;
+    for (uint16_t size : candidate.sizes) crowded += size > options.quota ? 1 : 0;
+    const double two_steps = double(1u << half) + double(crowded) * double(1u << (best.cut.width - half));
+    if (two_steps < double(1u << best.cut.width)) ranked.push_back(step);
+  }
+
   for (const Scored &entry : progress)
     if (entry.valid && ranked.size() < limit) ranked.push_back(entry.cut);
   for (const Scored &entry : zoom)
@@ -419,8 +586,10 @@ std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::ve
   for (uint32_t rule : order) {
     const Shape &shape = shapes[rule];
     if (!intersects(shape, region)) continue;
+    // long lists are cut again anyway, so only short ones are searched for hidden rules
     bool hidden = false;
-    for (uint32_t earlier : result) {
+    for (size_t k = 0; k < result.size() && result.size() < kHiddenSearch; ++k) {
+      const uint32_t earlier = result[k];
       if (covers_within(shapes[earlier], shape, region)) {
         hidden = true;
         break;
@@ -430,6 +599,7 @@ std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::ve
     result.push_back(rule);
     if (covers(shape, region)) break;
   }
+  if (result.size() > kLeafSlots - 1 && result.size() < kHiddenSearch) refine(shapes, region, result);
   return result;
 }
 
@@ -528,7 +698,7 @@ Compiled compile(const std::vector<KtAclRule> &rules, const CompileOptions &opti
     std::array<uint8_t, kTrees> quota;
   };
   static const Plan kPlans[] = {{true, {1, 2}}, {true, {2, 1}}, {false, {3, 0}}};
-  static const double kWeights[] = {2.0, 1.0, 4.0, 8.0};
+  static const double kWeights[] = {2.0, 8.0};
 
   Compiled best;
   unsigned best_peak = ~0u;
@@ -582,7 +752,7 @@ Compiled compile(const std::vector<KtAclRule> &rules, const CompileOptions &opti
         best_peak = rank;
       }
     }
-    if (best.fits && best_peak <= options.level_limit / 2) break;
+    if (best.fits && best_peak <= kNodes / 4) break;
   }
   if (best_peak == ~0u) best.reason = first_reason;
   best.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();

@@ -77,8 +77,8 @@ struct BuildOptions {
   unsigned quota = 3;
   double weight = 2.0;  // rows a cut may spend per rule left in oversized children
   unsigned width_cap = kWidthMax;
-  unsigned tries = 4;          // cuts tried at a node from level 2 down
-  unsigned long retries = 20000;  // in the whole tree
+  unsigned tries = 3;          // cuts tried at a node from level 2 down
+  unsigned long retries = 2000;  // in the whole tree
 };
 
 // Builds the subtree of a node at `level` (0 for a root) that holds `rules`
