@@ -576,6 +576,9 @@ KtAclResult KtAclDriver::commit(Program &staged, KtAclResult result)
     write_program(staged, result);
     const uint32_t before = bus_.read32(KA_REG_STATUS);
     if (bus_.read32(KA_REG_QUOTA) == quota) {
+      std::vector<KtAclRule> list;
+      for (int entry : staged.list) list.push_back(entries_[entry].rule);
+      bus_.committing(list, staged.defaults);
       if (bus_.write32(KA_REG_COMMIT, KA_COMMIT_GO)) throw std::runtime_error("COMMIT refused");
       const uint32_t after = bus_.read32(KA_REG_STATUS);
       const uint8_t expected = uint8_t(KA_FIELD_GET(before, KA_STATUS_GENERATION) + 1);

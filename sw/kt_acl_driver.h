@@ -11,6 +11,12 @@
 #include "kt_acl_compile.h"
 #include "kt_acl_rule.h"
 
+struct KtAclDefaults {
+  uint8_t miss = 0;
+  uint8_t non_ip = 0;
+  uint8_t unparsed = 0;
+};
+
 // Register access to one ACL. Offsets are those of kt_acl_regs.h.
 class KtAclBus {
  public:
@@ -18,12 +24,13 @@ class KtAclBus {
   virtual uint32_t read32(uint32_t offset) = 0;
   // May block while the completer holds PREADY low. Returns true on PSLVERR.
   virtual bool write32(uint32_t offset, uint32_t value) = 0;
-};
-
-struct KtAclDefaults {
-  uint8_t miss = 0;
-  uint8_t non_ip = 0;
-  uint8_t unparsed = 0;
+  // Called just before each COMMIT write with the list and defaults that
+  // the commit makes live, for a harness that keeps a reference
+  virtual void committing(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
+  {
+    (void)rules;
+    (void)defaults;
+  }
 };
 
 struct KtAclResult {
