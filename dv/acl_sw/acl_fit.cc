@@ -9,6 +9,7 @@
 // of the memories. Fails unless each fits within half of every memory.
 int main(int argc, char **argv)
 {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const unsigned count = argc > 2 ? unsigned(std::strtoul(argv[2], nullptr, 0)) : 1024;
   const unsigned half = kt_acl::kNodes / 2;

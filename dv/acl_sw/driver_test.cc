@@ -33,8 +33,15 @@ ka::Key random_key(Rng &rng)
   key.kind = ka::FrameKind::ip;
   key.ipv6 = rng() & 1;
   key.port = uint8_t(rng() & 3);
-  key.l4 = ka::L4State(rng() % 3);
   key.proto = uint8_t(rng() % 4 == 0 ? rng() : (rng() & 1 ? 6 : 17));
+
+  // only TCP and UDP can be present, and an IPv6 extension header left as
+  // the protocol means the chain ran past the walk
+  const bool extension = key.ipv6 && (key.proto == 0 || key.proto == 43 || key.proto == 44 || key.proto == 60);
+  if (key.proto == 6 || key.proto == 17)
+    key.l4 = ka::L4State(rng() % 3);
+  else
+    key.l4 = extension ? ka::L4State::unknown : ka::L4State::absent;
   key.saddr = key.ipv6 ? ka::Address(rng(), rng()) : ka::Address::ipv4(uint32_t(rng()));
   key.daddr = key.ipv6 ? ka::Address(rng(), rng()) : ka::Address::ipv4(uint32_t(rng()));
   if (key.l4 == ka::L4State::present) {
@@ -309,6 +316,7 @@ void test_no_fit(uint64_t seed)
 
 int main(int argc, char **argv)
 {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const std::vector<std::pair<const char *, std::function<void(uint64_t)>>> tests = {
       {"kinds", test_kinds},
