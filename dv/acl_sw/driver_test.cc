@@ -209,35 +209,41 @@ void test_reclaim_order(uint64_t seed)
   }
 
   // OLD_LIVE held for many reads: the driver polls and never writes early
-  for (unsigned hold : {0u, 1u, 5u, 40u}) {
-    const std::string label = "reclaim, OLD_LIVE up to " + std::to_string(hold) + " reads";
-    FakeAcl fake(seed + hold);
-    fake.set_old_live_reads(hold);
-    KtAclDriver driver(fake);
-    Rng rng(seed + hold);
-    const ka::RuleList pool = ka::gen::generate(ka::gen::Kind::firewall_like, 200, seed + 3);
-    KtAclResult result = driver.load(ka::RuleList(pool.begin(), pool.begin() + 60));
-    expect(result.ok, label + ": load");
-    for (unsigned step = 0; step < 150 && result.ok; ++step) {
-      if (step % 3 == 2) {
-        result = driver.erase(size_t(rng() % driver.rules().size()));
-      } else if (step % 25 == 24) {
-        result = driver.set_defaults({uint8_t(step), 1, 2});
-      } else {
-        ka::Rule rule = pool[rng() % pool.size()];
-        rule.rule_id = uint16_t(2000 + step);
-        result = driver.insert(size_t(rng() % (driver.rules().size() + 1)), rule);
+  for (ka::gen::Kind kind : {ka::gen::Kind::acl_like, ka::gen::Kind::firewall_like}) {
+    for (unsigned hold : {0u, 1u, 5u, 40u}) {
+      const std::string label =
+          std::string("reclaim ") + ka::gen::kind_name(kind) + ", OLD_LIVE up to " + std::to_string(hold) + " reads";
+      FakeAcl fake(seed + hold);
+      fake.set_old_live_reads(hold);
+      KtAclDriver driver(fake);
+      Rng rng(seed + hold);
+      const ka::RuleList pool = ka::gen::generate(kind, 200, seed + 3);
+      KtAclResult result = driver.load(ka::RuleList(pool.begin(), pool.begin() + 60));
+      expect(result.ok, label + ": load (" + result.reason + ")");
+      if (!result.ok) continue;
+      unsigned refused = 0;
+      for (unsigned step = 0; step < 150; ++step) {
+        if (step % 3 == 2) {
+          result = driver.erase(size_t(rng() % driver.rules().size()));
+        } else if (step % 25 == 24) {
+          result = driver.set_defaults({uint8_t(step), 1, 2});
+        } else {
+          ka::Rule rule = pool[rng() % pool.size()];
+          rule.rule_id = uint16_t(2000 + step);
+          result = driver.insert(size_t(rng() % (driver.rules().size() + 1)), rule);
+        }
+        if (!result.ok && refused++ < 3) expect(false, label + ": step " + std::to_string(step) + " (" + result.reason + ")");
       }
-      expect(result.ok, label + ": step " + std::to_string(step) + " (" + result.reason + ")");
+      expect(refused == 0, label + ": " + std::to_string(refused) + " of 150 changes refused");
+      expect(fake.miss_action() == driver.defaults().miss, label + ": MISS action not committed");
+      check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), label);
+      expect_clean(fake, label);
+      expect_no_leak(driver, label);
+      if (hold) expect(fake.old_live_seen() > 0, label + ": OLD_LIVE never read set, the case is not covered");
+      std::printf("  %s: %u refused, %llu commits, %llu STATUS reads, OLD_LIVE read set %llu times\n", label.c_str(),
+                  refused, (unsigned long long)fake.commits(), (unsigned long long)fake.status_reads(),
+                  (unsigned long long)fake.old_live_seen());
     }
-    expect(fake.miss_action() == driver.defaults().miss, label + ": MISS action not committed");
-    check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), label);
-    expect_clean(fake, label);
-    expect_no_leak(driver, label);
-    if (hold) expect(fake.old_live_seen() > 0, label + ": OLD_LIVE never read set, the case is not covered");
-    std::printf("  %s: %llu commits, %llu STATUS reads, OLD_LIVE read set %llu times\n", label.c_str(),
-                (unsigned long long)fake.commits(), (unsigned long long)fake.status_reads(),
-                (unsigned long long)fake.old_live_seen());
   }
 }
 
