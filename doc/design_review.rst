@@ -444,7 +444,8 @@ findings are A1 to A8. Test names are those of the ACL's top-level tests
        0.
      - ``acl_reset_mid_update`` (reset between words and with a row pending,
        under traffic, then the driver's recovery, verdicts against the linear
-       search); ``acl_unprogrammed``
+       search); ``acl_unprogrammed``; ``make test-acl-driver``
+       (``recovery``: resets at every stage of an update)
    * - A6
      - The address cycle held a key-store select, a 19:1 chunk multiplexer,
        a shift, a mask and an 11-bit add after a RAM read, close to two add
@@ -459,8 +460,8 @@ findings are A1 to A8. Test names are those of the ACL's top-level tests
      - moderate
      - The driver allocates size-aligned blocks with a buddy allocator per
        level.
-     - ``make acl-fit`` (long insert and delete sequences, then a full
-       rebuild, fit reported)
+     - ``make test-acl-driver`` (``update_sequence``: long insert and
+       delete sequences, then a full rebuild, fit reported)
    * - A8
      - A path that reaches a row never written decodes fields that the write
        checks never saw (chunk 25, width 14).
