@@ -579,8 +579,10 @@ bool covers(const Shape &shape, const Region &region)
   return chunk0_covers(shape, region.mask0, region.value0);
 }
 
-std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::vector<uint32_t> &order,
-                                 const Region &region)
+namespace {
+
+std::vector<uint32_t> first_candidates(const std::vector<Shape> &shapes, const std::vector<uint32_t> &order,
+                                       const Region &region)
 {
   std::vector<uint32_t> result;
   for (uint32_t rule : order) {
@@ -599,9 +601,56 @@ std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::ve
     result.push_back(rule);
     if (covers(shape, region)) break;
   }
-  if (result.size() > kLeafSlots - 1 && result.size() < kHiddenSearch) refine(shapes, region, result);
   return result;
 }
+
+}  // namespace
+
+Region focus(const std::vector<Shape> &shapes, const std::vector<uint32_t> &rules, const Region &region)
+{
+  // Keys outside every rule that can match in the region match nothing, so
+  // the region is taken as the version, L4 state and protocol that all those
+  // rules share, when they share one
+  Region result = region;
+  uint32_t versions = 0;
+  uint32_t l4 = 0;
+  bool one_protocol = !rules.empty();
+  for (uint32_t rule : rules) {
+    const Shape &shape = shapes[rule];
+    versions |= shape.versions;
+    l4 |= shape.l4;
+    one_protocol = one_protocol && !shape.any_protocol && shape.protocol == shapes[rules.front()].protocol;
+  }
+  if (one_protocol && protocol_possible(region.mask0, region.value0, shapes[rules.front()].protocol)) {
+    result.mask0 |= 0xFF;
+    result.value0 = uint16_t((result.value0 & ~0xFFu) | shapes[rules.front()].protocol);
+  }
+  const uint16_t version_bits = uint16_t(1u << kVersionField.lsb);
+  if (!(region.mask0 & version_bits) && (versions == 1u || versions == 2u)) {
+    result.mask0 |= version_bits;
+    result.value0 = uint16_t(result.value0 | (versions == 2u ? version_bits : 0));
+  }
+  const uint16_t l4_bits = uint16_t(3u << kL4Field.lsb);
+  if (!(region.mask0 & l4_bits) && l4 && !(l4 & (l4 - 1))) {
+    unsigned state = 0;
+    while (!((l4 >> state) & 1)) ++state;
+    result.mask0 |= l4_bits;
+    result.value0 = uint16_t(result.value0 | (state << kL4Field.lsb));
+  }
+  restrict_keys(result);
+  return result;
+}
+
+std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::vector<uint32_t> &order,
+                                 const Region &region)
+{
+  std::vector<uint32_t> result = first_candidates(shapes, order, region);
+  const Region focused = focus(shapes, result, region);
+  if (focused.mask0 != region.mask0) result = first_candidates(shapes, result, focused);
+  if (result.size() > kLeafSlots - 1 && result.size() < kHiddenSearch) refine(shapes, focused, result);
+  return result;
+}
+
 
 // TREES
 bool build_subtree(const std::vector<Shape> &shapes, const std::vector<uint32_t> &rules, const Region &region,
@@ -616,7 +665,8 @@ bool build_subtree(const std::vector<Shape> &shapes, const std::vector<uint32_t>
     return false;
   }
   const size_t tries = level >= 2 && retries_left > 0 ? options.tries : 1;
-  const std::vector<Cut> cuts = rank_cuts(shapes, rules, region, level, options, tries);
+  const Region focused = focus(shapes, rules, region);
+  const std::vector<Cut> cuts = rank_cuts(shapes, rules, focused, level, options, tries);
   if (cuts.empty()) {
     reason = level + 1 == kLevels ? "depth: no cut at level 6 leaves every child within the quota"
                                   : "rules that no cut separates";
@@ -634,7 +684,7 @@ bool build_subtree(const std::vector<Shape> &shapes, const std::vector<uint32_t>
     std::vector<uint32_t> child_nodes(children);
     bool built = true;
     for (unsigned j = 0; j < children && built; ++j) {
-      const Region child = child_region(region, cut, j);
+      const Region child = child_region(focused, cut, j);
       const std::vector<uint32_t> subset = candidates(shapes, rules, child);
       built = build_subtree(shapes, subset, child, level + 1, options, tree, child_nodes[j], reason);
     }

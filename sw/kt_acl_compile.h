@@ -58,6 +58,10 @@ bool covers(const Shape &shape, const Region &region);
 std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::vector<uint32_t> &order,
                                  const Region &region);
 
+// The region narrowed to the version, L4 state and protocol that all of `rules` share.
+// Keys outside it match none of them, so no cut needs to separate them.
+Region focus(const std::vector<Shape> &shapes, const std::vector<uint32_t> &rules, const Region &region);
+
 // DECISION TREES
 // Nodes form a DAG only through the driver's path copies. A node's level is
 // its distance from the root.
