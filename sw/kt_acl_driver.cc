@@ -471,7 +471,6 @@ void KtAclDriver::release_row(const Row &row)
   if (--block.refs) return;
   const std::vector<Row> rows = std::move(block.rows);
   levels_[block.level - 1].release(block.base, block.width);
-  block.in_use = false;
   block.rows.clear();
   free_blocks_.push_back(row.block);
   for (const Row &child : rows) release_row(child);
@@ -549,7 +548,6 @@ int KtAclDriver::new_block(unsigned level, unsigned width, std::string &reason)
   block.base = base;
   block.width = width;
   block.rows.assign(1u << width, Row{});
-  block.in_use = true;
   return number;
 }
 
@@ -718,6 +716,13 @@ std::array<unsigned, kLevels + 1> KtAclDriver::rows_held() const
   std::array<unsigned, kLevels + 1> rows{};
   for (unsigned level = 1; level <= kLevels; ++level) rows[level] = levels_[level - 1].used();
   return rows;
+}
+
+std::array<int, kLevels + 1> KtAclDriver::largest_free() const
+{
+  std::array<int, kLevels + 1> orders{};
+  for (unsigned level = 1; level <= kLevels; ++level) orders[level] = levels_[level - 1].largest_free();
+  return orders;
 }
 
 kt_acl::Usage KtAclDriver::usage() const

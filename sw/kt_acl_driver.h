@@ -73,6 +73,8 @@ class KtAclDriver {
   // Rows and slots held, by the live program and any that is retiring
   std::array<unsigned, kt_acl::kLevels + 1> rows_held() const;
   unsigned slots_held() const { return slots_.used(); }
+  // Order of the largest free block of each level, -1 when the level is full
+  std::array<int, kt_acl::kLevels + 1> largest_free() const;
   // Of the live program alone
   kt_acl::Usage usage() const;
   bool retiring() const { return retiring_.has_value(); }
@@ -91,7 +93,6 @@ class KtAclDriver {
     std::vector<Row> rows;
     unsigned refs = 0;
     bool written = false;
-    bool in_use = false;
   };
   struct Entry {
     KtAclRule rule;
