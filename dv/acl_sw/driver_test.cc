@@ -179,12 +179,16 @@ void test_update_sequence(uint64_t seed)
     expect(refused == 0, label + ": " + std::to_string(refused) + " updates refused");
     expect_no_leak(driver, label + " before the rebuild");
     const auto before = driver.rows_held();
+    const auto largest = driver.largest_free();
 
     result = driver.rebuild();
     expect(result.ok, label + ": full rebuild after the sequence (" + result.reason + ")");
     std::printf("  %s: %u inserts, %u erases, %u by rebuild; held before the rebuild", label.c_str(), inserts, erases,
                 rebuilds);
     for (unsigned level = 1; level <= kt_acl::kLevels; ++level) std::printf(" %u", before[level]);
+    std::printf(", largest free block");
+    for (unsigned level = 1; level <= kt_acl::kLevels; ++level)
+      std::printf(" %u", largest[level] < 0 ? 0u : 1u << largest[level]);
     std::printf("; rebuild %s, %s\n", result.ok ? "fits" : "refused", usage_text(result.usage).c_str());
     const std::vector<ka::Key> keys = keys_for(driver.rules(), rng, 4000, 1000);
     check_lookups(fake, driver, keys, label + " after the rebuild");
