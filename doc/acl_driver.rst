@@ -242,7 +242,8 @@ held after a reclaim.
 * ``update_sequence`` fails on one refused change of the IPv6-heavy list
   (depth). The ACL-like and firewall-host sequences run 600 changes with
   one and two of them taken by full rebuild, and the full rebuild after them
-  fits beside the live program.
+  fits beside the live program. After each of the three sequences the
+  largest free block of every level is at least 1,024 rows.
 * ``reclaim_order`` passes for the ACL-like list at every OLD_LIVE hold and
   fails on 2, 1 and 4 refused changes of 150 for the firewall-like list
   (depth and level 6 rows).
