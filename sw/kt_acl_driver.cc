@@ -66,18 +66,9 @@ bool KtAclDriver::settle(KtAclResult &result)
   const uint8_t generation = uint8_t(KA_FIELD_GET(status, KA_STATUS_GENERATION));
   const bool lost = committed_ && (!(status & KA_STATUS_PROGRAMMED) || generation != generation_);
   if (lost) {
+    // the change's own commit writes the whole program
     forget_hardware();
-    Program again = live_;
-    for (Row &root : again.roots) root = copy_row(root);
-    hold_list(again.list);
     result.recovered = true;
-    result = commit(again, result);
-    // the program retired by this commit holds the same rows as the live one
-    if (retiring_) {
-      release_program(*retiring_);
-      retiring_.reset();
-    }
-    return result.ok;
   }
 
   unsigned polls = 0;
@@ -121,7 +112,34 @@ KtAclResult KtAclDriver::recover()
 {
   KtAclResult result;
   result.ok = settle(result);
+  if (result.ok && fresh_ && committed_) return recommit(result);
   result.usage = usage();
+  return result;
+}
+
+// The live program committed again in full, after a reset
+KtAclResult KtAclDriver::recommit(KtAclResult result)
+{
+  Program again = live_;
+  for (Row &root : again.roots) root = copy_row(root);
+  hold_list(again.list);
+  result = commit(again, result);
+  // the program retired by this commit holds the same rows as the live one
+  if (retiring_) {
+    release_program(*retiring_);
+    retiring_.reset();
+  }
+  return result;
+}
+
+// A refused change after a reset still leaves the live program committed
+KtAclResult KtAclDriver::settled(KtAclResult result)
+{
+  if (result.ok || !fresh_ || !committed_) return result;
+  const KtAclResult again = recommit(KtAclResult{});
+  result.recovered = true;
+  result.node_rows += again.node_rows;
+  result.rule_rows += again.rule_rows;
   return result;
 }
 
@@ -138,6 +156,11 @@ bool KtAclDriver::reclaim(unsigned polls)
 // PUBLIC CHANGES
 KtAclResult KtAclDriver::load(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
 {
+  return settled(load_change(rules, defaults));
+}
+
+KtAclResult KtAclDriver::load_change(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
+{
   KtAclResult result;
   if (!settle(result)) return result;
   return full_rebuild(rules, defaults, true);
@@ -145,12 +168,22 @@ KtAclResult KtAclDriver::load(const std::vector<KtAclRule> &rules, const KtAclDe
 
 KtAclResult KtAclDriver::rebuild()
 {
+  return settled(rebuild_change());
+}
+
+KtAclResult KtAclDriver::rebuild_change()
+{
   KtAclResult result;
   if (!settle(result)) return result;
   return full_rebuild(rules_, defaults_, false);
 }
 
 KtAclResult KtAclDriver::set_defaults(const KtAclDefaults &defaults)
+{
+  return settled(set_defaults_change(defaults));
+}
+
+KtAclResult KtAclDriver::set_defaults_change(const KtAclDefaults &defaults)
 {
   KtAclResult result;
   if (!settle(result)) return result;
@@ -162,6 +195,11 @@ KtAclResult KtAclDriver::set_defaults(const KtAclDefaults &defaults)
 }
 
 KtAclResult KtAclDriver::insert(size_t position, const KtAclRule &rule)
+{
+  return settled(insert_change(position, rule));
+}
+
+KtAclResult KtAclDriver::insert_change(size_t position, const KtAclRule &rule)
 {
   KtAclResult result;
   if (!settle(result)) return result;
@@ -213,6 +251,11 @@ KtAclResult KtAclDriver::insert(size_t position, const KtAclRule &rule)
 }
 
 KtAclResult KtAclDriver::erase(size_t position)
+{
+  return settled(erase_change(position));
+}
+
+KtAclResult KtAclDriver::erase_change(size_t position)
 {
   KtAclResult result;
   if (!settle(result)) return result;

@@ -60,7 +60,8 @@ class KtAclDriver {
   KtAclResult rebuild();
   KtAclResult set_defaults(const KtAclDefaults &defaults);
   // Writes the live program in full and commits it if STATUS.PROGRAMMED
-  // reads 0. Every other call does this first.
+  // reads 0. A change seen to follow a reset writes its own program in full,
+  // or the live one again if it is refused.
   KtAclResult recover();
   // Polls STATUS up to `polls` times and frees the rows of the retired
   // program once OLD_LIVE reads clear. Returns true when nothing is retiring.
@@ -110,8 +111,17 @@ class KtAclDriver {
     std::vector<int> list;  // entries in list order
   };
 
+  // CHANGES
+  KtAclResult load_change(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults);
+  KtAclResult insert_change(size_t position, const KtAclRule &rule);
+  KtAclResult erase_change(size_t position);
+  KtAclResult rebuild_change();
+  KtAclResult set_defaults_change(const KtAclDefaults &defaults);
+
   // STATUS AND RESET
   bool settle(KtAclResult &result);
+  KtAclResult recommit(KtAclResult result);
+  KtAclResult settled(KtAclResult result);
   void forget_hardware();
   void forget_staging();
 
