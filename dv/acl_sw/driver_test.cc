@@ -268,6 +268,27 @@ void test_recovery(uint64_t seed)
   expect(fake.miss_action() == 9, "recovery: defaults not committed again");
   check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery at rest");
 
+  // reset at rest, seen by the next change, whose commit writes everything
+  fake.reset();
+  ka::Rule first = pool[150];
+  first.rule_id = 2999;
+  result = driver.insert(0, first);
+  expect(result.ok && result.recovered, "recovery: insert after a reset did not recover");
+  check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery by an insert");
+
+  // reset at rest, then a change that is refused: the live program is committed again
+  fake.reset();
+  ka::RuleList too_many;
+  for (unsigned i = 0; i < kt_acl::kSlots + 10; ++i) {
+    ka::Rule rule;
+    rule.set_destination_ipv4(0xC0000000u + i * 13, 32);
+    rule.rule_id = uint16_t(i + 1);
+    too_many.push_back(rule);
+  }
+  result = driver.load(too_many);
+  expect(!result.ok && result.recovered, "recovery: a refused load after a reset did not commit the live program");
+  check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery by a refused load");
+
   // reset in the middle of an update, at every stage of the write sequence
   unsigned recovered = 0;
   for (unsigned round = 0; round < 60; ++round) {
