@@ -152,9 +152,12 @@ Recovery
 Every call starts with a STATUS read. When PROGRAMMED reads 0, or the
 generation is not the one the driver committed last, the block has been reset
 (or reprogrammed behind the driver's back). The driver then forgets which rows
-are in memory, frees the retiring program (no lookup of it can be in flight
-after a reset), and writes the live program in full, every row its roots
-reach and then the shadows, before it commits. The staging registers are
+are in memory and frees the retiring program, because no lookup of it can be
+in flight after a reset. The commit of the change then writes its program in
+full, every row its roots reach and then the shadows. ``recover()`` commits
+the live program that way, and so does a change that is refused after a
+reset, so the block is never left with the reset program. Each call thus
+makes at most one program live, and ``committing`` names it. The staging registers are
 written again in full after a reset, because the driver otherwise skips a
 staging word that already holds the value it needs.
 
@@ -223,8 +226,9 @@ expected verdict is the verifiers' linear search (``dv/model/ka_model.h``).
   with OLD_LIVE held for up to 0, 1, 5 and 40 STATUS reads after each commit,
   with refused changes counted as failures, and a check that the model does
   catch a write into a live row.
-* ``recovery``: a reset at rest, and a reset injected at a random write of
-  60 inserts, each followed by lookups against the list.
+* ``recovery``: a reset at rest followed by ``recover()``, by an insert and
+  by a load that is refused, and a reset injected at a random write of 60
+  inserts, each followed by lookups against the list.
 * ``no_fit``: a list with more rules than slots is refused with its reason
   and the live program, list and memory use stay as they were.
 
