@@ -232,7 +232,7 @@ expected verdict is the verifiers' linear search (``dv/model/ka_model.h``).
 * ``no_fit``: a list with more rules than slots is refused with its reason
   and the live program, list and memory use stay as they were.
 
-Results of ``make test-acl-driver`` at seed 1: 326 checks, 21 failed. Every
+Results of ``make test-acl-driver`` at seed 1: 330 checks, 21 failed. Every
 program that was loaded walked to the linear search's first match on every
 key (up to 21,920 keys per list), the register model saw no write against the
 slot reuse rule and no commit of an unwritten row, and no row or slot was left
@@ -251,5 +251,5 @@ held after a reclaim.
 * ``reclaim_order`` passes for the ACL-like list at every OLD_LIVE hold and
   fails on 2, 1 and 4 refused changes of 150 for the firewall-like list
   (depth and level 6 rows).
-* ``recovery`` passes: 57 recoveries in 60 updates with a reset injected.
+* ``recovery`` passes: 50 recoveries in 60 updates with a reset injected.
 * ``no_fit`` passes.
