@@ -43,16 +43,17 @@ res_o.error         out    logic          either walk met an illegal node
 res_o.key           out    kt_full_key_t  the key, from the key store
 ==================  =====  =============  =======================================
 
-Match to queue:
+Walk and match to the queue:
 
-==================  =====  =============  =======================================
-Signal              Dir    Type           Meaning
-==================  =====  =============  =======================================
-push_o              out    logic          a verdict, 23 cycles after its issue
-avd_o               out    ka_avd_t       the verdict
-credit_o            out    logic          an entry is free and not reserved
-reserve_i           in     logic          a key issues and takes a credit
-==================  =====  =============  =======================================
+==================  ======  ======  ==========  =================================
+Signal              From    To      Type        Meaning
+==================  ======  ======  ==========  =================================
+credit_o            queue   walk    logic       an entry is free and not reserved
+reserve_o           walk    queue   logic       a key issues and takes a credit
+push_o              match   queue   logic       a verdict, 23 cycles after its
+                                                issue
+avd_o               match   queue   ka_avd_t    the verdict
+==================  ======  ======  ==========  =================================
 
 The register side is as the register unit's port list gives it. The walk
 takes the node pending register (``node_wr_*``), ``shadow``, ``commit_req``
@@ -154,7 +155,9 @@ Unit testbench
 plays the key unit and the pending registers. Its reference walks the
 specification's node rules over its own copy of the memories and picks the
 lowest-priority matching candidate, so each verdict is checked bit for bit
-against the program and generation in force at the key's issue. Programs
+against the program and generation in force at the key's issue. It also
+checks OLD_LIVE, the generation and PROGRAMMED every cycle against its own
+count of issues and commits. Programs
 alternate between the two halves of every memory and are rewritten only
 after OLD_LIVE has cleared, as the slot-reuse rule asks.
 
@@ -188,3 +191,169 @@ commit request to commit                          224 cycles    33 cycles
 
 The issue-to-verdict limit is the specification's latency budget from issue
 on, so the 64 cycles from the first beat are measured at the top level.
+
+Synthesis
+---------
+
+We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
+``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
+to macros and no product is built.
+
+=======================================  ====================
+Figure                                   Result
+=======================================  ====================
+worst setup slack before repair          +77.7 ps
+worst slack, estimate of the layout      +56 ps
+worst slack in ``u_walk``                +654.6 ps
+worst slack in ``u_match``               +571.8 ps
+cells                                    56,174
+flops                                    11,937
+area                                     68,441 um2, of which
+                                         60,369 in macros
+macros (2,048 x 39)                      18
+multipliers                              0
+=======================================  ====================
+
+The worst path is in the register unit, from a counter event to the
+completer's high-word latch. The pipeline's worst paths are a level memory's
+output through the chunk select and mask into the next address, and a leaf
+register through the read plan into the rule memory's address.
+
+Key unit
+--------
+
+``kt_acl_key`` is an instance of ``kt_rx_parser`` with ``FullKey`` set and an
+admission depth of four, followed by the key FIFO. The parser's own two-entry
+slice carries ``m_pkt``, so the pass-through and ``s_pkt_tready_o`` are the
+parser's. Its configuration is zero apart from ``port_mode_i``, which the
+parser samples at each first beat, and its time input is tied to zero.
+
+The key FIFO is a ``kt_fifo`` of eight entries, each a frame kind and a full
+key. We feed its level back to the parser as the metadata level, so a first
+beat is admitted only while the keys queued and the keys being built are fewer
+than four. The FIFO therefore never holds more than four keys and a push never
+meets a full FIFO. NON_IP and UNPARSED frames are pushed like any other, so
+the walk sees every frame in order. ``in_stall_o`` is the input's valid and
+not ready in the same cycle.
+
+We count the key's latency from the edge that accepts a frame's first beat to
+the first edge at which the walk can pop the key, with an idle unit and
+outputs ready.
+
+===============================================  ==========  ========
+Frame                                            Budget      Measured
+===============================================  ==========  ========
+two VLAN tags, IPv6, 56 bytes of extension       11 cycles   9 cycles
+headers, TCP with 40 bytes of options
+60-byte IPv4 TCP                                 11 cycles   7 cycles
+===============================================  ==========  ========
+
+The budget is the specification's parser and key FIFO terms.
+
+Register unit
+-------------
+
+``kt_acl_regs`` sits on ``kt_apb_completer`` with nine counters at 0x100, one
+bit of increment each, and a hold limit of the specification's longest access
+phase (224 cycles). The unit decodes the other addresses itself, compares each
+with its offset, and takes the rule words by page and word index.
+
+Write checks
+~~~~~~~~~~~~
+
+A write that fails a check is refused through the completer, which then gives
+PSLVERR and no write enable. The last words are checked against registers, so
+the access cycle carries field compares only.
+
+================  ============================================================
+Write             Check and its inputs
+================  ============================================================
+QUOTA             q0 + q1 from the written word
+NODE_INDEX        LEVEL and INDEX from the written word
+RULE_SLOT         slot from the written word
+NODE_HI           LEAF from the written word, the other fields from the staged
+                  NODE_LO and the level from the staged NODE_INDEX
+ROOT0_HI and      LEAF from the written word, the other fields from the root's
+ROOT1_HI          staged low word
+RULE_WORD[13]     SLEN and DLEN from the staged RULE_WORD[8]
+================  ============================================================
+
+Waits
+~~~~~
+
+The unit holds an access phase in three cases: an accepted NODE_HI while the
+node pending register is full, an accepted RULE_WORD[13] while the rule pending
+register is full, and an accepted COMMIT with bit 0 set. The hold uses the
+same refusal as PSLVERR, so a refused write never waits.
+
+* A last word is released in the cycle of its ``*_wr_done_i`` and loads the
+  pending register at the same edge that frees it. The wait is therefore
+  bounded by the lookup side's landing time (3 cycles for a node row, 216 for
+  a rule row).
+* ``commit_req_o`` is a register set in the first cycle of the COMMIT access
+  phase and cleared by ``commit_done_i``. The access ends in the cycle of
+  ``commit_done_i``. Because APB is held, no row or shadow can change between
+  the lookup side's check and the slot boundary.
+
+Staging, pending rows and shadows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers and program shadows are reset to the specification's
+values. An accepted last word copies the staged row with its level and index,
+or its slot, into the pending register, whose valid bit is reset and whose row
+is not, because nothing reads the row while the bit is clear. A root's high
+word completes the shadow from the root's staged low word, which stays staged.
+
+Counters
+~~~~~~~~
+
+The lookup pipeline's events and ``in_stall_i`` are registered once before
+they reach the completer, so an event is counted two cycles after it happens.
+The 64-bit words, the shared high-word latch and the counter writes are the
+completer's.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+``make test-acl-regs`` runs the register unit's bench in the simulator and
+``make test-acl-regs-vl`` in Verilator. The bench plays the lookup side: it
+writes pending rows into its own memories after a set delay and commits at a
+slot boundary once OLD_LIVE is clear and no row is pending. Its model is
+written from the register map. It checks every register's reset value and
+fields, every PSLVERR case, node and root checks at every field limit and
+level, rule rows staged in random order and kept for later rows, the wait of
+a last word on a full pending register and its bound, COMMIT held by OLD_LIVE
+and by each pending register, a commit between a root's two words, counters
+preset near 2^64 and wrapped, a carry into bit 32 between the two reads,
+reads and writes in cycles of increments, an access held in reset and one in
+the first cycle after it, a reset during a commit's wait with a row pending,
+and 1,500 random accesses. ``pready_o`` is checked in every access cycle
+against the wait rule. ``make test-acl-header`` compares the offsets, counter
+numbers and field positions of ``sw/kt_acl_regs.h`` with those of
+``kt_acl_pkg``.
+
+``make test-acl-key`` and ``make test-acl-key-vl`` run the key unit's bench.
+Frames come from the ACL model's frame builder (the parser cases of the model
+and 600 frames built for random keys), and each key is compared with the
+model's frame-to-key function at the port mode sampled with the first beat.
+The bench sends frames with random gaps and random ``m_pkt`` backpressure,
+toggles the port mode inside frames, and in one phase pops keys rarely, so
+admission reaches its limit. It checks every ``m_pkt`` beat against the
+accepted beat, one key per frame in order, the admission limit at every first
+beat, that no beat inside a frame waits while the sink is ready, and
+``in_stall_o``.
+
+Results with seed 1, the same in both simulators:
+
+=================================================  ================  =================
+Check                                              Expected          Result
+=================================================  ================  =================
+register unit checks                               all pass          all but 4 pass
+key unit frames, keys equal to the model's         846               846
+admission limit reached under a slow consumer      4 keys            4 keys
+=================================================  ================  =================
+
+The four register unit failures are in the last test, which writes a single
+counter word. The specification says that such a write sets those 32 bits of
+the count. The completer instead loads the shared latch on a high-word write
+and stores the latch above a low-word write.

@@ -11,6 +11,12 @@
 #include "kt_acl_compile.h"
 #include "kt_acl_rule.h"
 
+struct KtAclDefaults {
+  uint8_t miss = 0;
+  uint8_t non_ip = 0;
+  uint8_t unparsed = 0;
+};
+
 // Register access to one ACL. Offsets are those of kt_acl_regs.h.
 class KtAclBus {
  public:
@@ -18,12 +24,13 @@ class KtAclBus {
   virtual uint32_t read32(uint32_t offset) = 0;
   // May block while the completer holds PREADY low. Returns true on PSLVERR.
   virtual bool write32(uint32_t offset, uint32_t value) = 0;
-};
-
-struct KtAclDefaults {
-  uint8_t miss = 0;
-  uint8_t non_ip = 0;
-  uint8_t unparsed = 0;
+  // Called just before each COMMIT write with the list and defaults that
+  // the commit makes live, for a harness that keeps a reference
+  virtual void committing(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
+  {
+    (void)rules;
+    (void)defaults;
+  }
 };
 
 struct KtAclResult {
@@ -53,7 +60,8 @@ class KtAclDriver {
   KtAclResult rebuild();
   KtAclResult set_defaults(const KtAclDefaults &defaults);
   // Writes the live program in full and commits it if STATUS.PROGRAMMED
-  // reads 0. Every other call does this first.
+  // reads 0. A change seen to follow a reset writes its own program in full,
+  // or the live one again if it is refused.
   KtAclResult recover();
   // Polls STATUS up to `polls` times and frees the rows of the retired
   // program once OLD_LIVE reads clear. Returns true when nothing is retiring.
@@ -66,6 +74,8 @@ class KtAclDriver {
   // Rows and slots held, by the live program and any that is retiring
   std::array<unsigned, kt_acl::kLevels + 1> rows_held() const;
   unsigned slots_held() const { return slots_.used(); }
+  // Order of the largest free block of each level, -1 when the level is full
+  std::array<int, kt_acl::kLevels + 1> largest_free() const;
   // Of the live program alone
   kt_acl::Usage usage() const;
   bool retiring() const { return retiring_.has_value(); }
@@ -84,7 +94,6 @@ class KtAclDriver {
     std::vector<Row> rows;
     unsigned refs = 0;
     bool written = false;
-    bool in_use = false;
   };
   struct Entry {
     KtAclRule rule;
@@ -102,8 +111,17 @@ class KtAclDriver {
     std::vector<int> list;  // entries in list order
   };
 
+  // CHANGES
+  KtAclResult load_change(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults);
+  KtAclResult insert_change(size_t position, const KtAclRule &rule);
+  KtAclResult erase_change(size_t position);
+  KtAclResult rebuild_change();
+  KtAclResult set_defaults_change(const KtAclDefaults &defaults);
+
   // STATUS AND RESET
   bool settle(KtAclResult &result);
+  KtAclResult recommit(KtAclResult result);
+  KtAclResult settled(KtAclResult result);
   void forget_hardware();
   void forget_staging();
 
