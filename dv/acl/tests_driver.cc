@@ -156,17 +156,23 @@ KA_TEST(driver, acl_driver_reset_recovery) {
   Expected expected(env, driver);
   load_list(env, expected, rng, {ka::gen::Kind::firewall_like, ka::gen::Kind::acl_like}, 128, {4, 5, 6});
   uint16_t next_id = 7000;
+  unsigned resets = 0;
   for (unsigned round = 0; round < 8; ++round) {
     run(env, edge_frames(expected.program().rules, rng, 300));
 
     // The reset falls at a random access of an insert; traffic waits, because
     // a commit the driver makes after the reset but before it sees the reset
     // holds rows of unknown state
-    // An insert takes a STATUS read and at least the 15 words of its rule row
+    // The driver skips staging words that already hold their value, so an
+    // insert can end before the access chosen; the round then has no reset
     env.reset_after(unsigned(rng() % 16));
     expected.insert(rng() % (expected.program().rules.size() + 1), random_rule(rng, next_id++));
     env.disarm_reset();
-    env.expect(env.reset_made(), "the reset was not made during the insert");
+    if (!env.reset_made()) {
+      env.note("the insert ended before the reset");
+      continue;
+    }
+    ++resets;
 
     // The driver's next call sees the reset and writes its list in full
     expected.recover();
@@ -174,6 +180,7 @@ KA_TEST(driver, acl_driver_reset_recovery) {
     env.expect(status & KA_STATUS_PROGRAMMED, "STATUS 0x%08x after the driver's recovery", status);
     run(env, edge_frames(expected.program().rules, rng, 600));
   }
+  env.expect(resets >= 4, "only %u of 8 inserts were reset", resets);
   env.check_counters();
 }
 
