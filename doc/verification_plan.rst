@@ -935,9 +935,9 @@ Status
 ``make test-ka-model`` passes 649 checks. ``make acl-pcap`` compares 1,419
 frames with tshark with no mismatch and leaves one frame uncompared. Against
 the first RTL of ``kt_acl_top``, ``make test-acl`` passes 27 of its 28 tests
-at seed 1 in about one and a half minutes. The tests that program the RTL row by row
-gave the same result at seeds 1 to 8 in the simulator and at seed 1 in
-Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
+at seed 1 in about one and a half minutes. The tests that program the RTL
+row by row gave the same result at seeds 1 to 14 in the simulator and at
+seed 1 in Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
 IP addresses but before its ports (or inside its IPv6 extension headers)
 gives an UNPARSED verdict, where the key rules give an IP key with the L4
 state unknown. ``make test-acl`` therefore stays out of ``make test``.
