@@ -100,21 +100,6 @@ module kt_entropy
     return mask;
   endfunction
 
-  // Window bits of order k that lie inside d^k, j < m - k
-  function automatic logic [KT_WIN_W-1:0] order_mask(kt_ent_m_e m_code, int unsigned order);
-    logic        [KT_WIN_W-1:0] mask;
-    int unsigned                size;
-    case (m_code)
-      ENT_M_64:  size = 64;
-      ENT_M_128: size = 128;
-      default:   size = 256;
-    endcase
-    for (int j = 0; j < KT_WIN_W; j++) begin
-      mask[j] = (j + order < size);
-    end
-    return mask;
-  endfunction
-
   function automatic logic [ScaledW-1:0] series_term(logic [ScaledW-1:0] scaled,
                                                      logic [LenW-1:0] len, int unsigned term);
     case (len)
@@ -129,15 +114,22 @@ module kt_entropy
   // ---------------------------------------------------------------------------
   // CONTROL PIPE
   // ---------------------------------------------------------------------------
-  logic      [         Last:1] valid_q;
-  logic      [       Last-1:1] ok_q;
-  kt_ent_m_e                   m_q     [ 1:5];
-  logic      [       LenW-1:0] len_q   [ 1:9];
-  logic      [KT_SAMPLE_W-1:0] thr_q   [1:11];
+  logic [Last:1] valid_q;
+  logic [Last-1:1] ok_q;
+  kt_ent_m_e m_q[1:4];
+  logic [LenW-1:0] len_q[1:8];
+  logic [KT_SAMPLE_W-1:0] thr_q[1:11];
 
-  kt_ent_m_e                   m_code;
-  logic      [       LenW-1:0] len;
-  logic                        ok;
+  logic [Orders-1:0][Groups-1:0] above64_q;  // m > 64, one copy per order and group
+  logic [Orders-1:0][Groups-1:0] above128_q;  // m > 128, likewise
+  kt_ent_m_e [Orders-1:0] m_fold_q;
+  kt_ent_m_e [Orders-1:0] m_prob_q;
+  logic [Orders-1:0] weight_on_q;
+  logic [Terms:1][LenW-1:0] len_term_q;
+
+  kt_ent_m_e m_code;
+  logic [LenW-1:0] len;
+  logic ok;
 
   // Reserved codes fall back to the nearest legal setting
   always_comb begin
@@ -169,14 +161,34 @@ module kt_entropy
     m_q[1]   <= m_code;
     len_q[1] <= len;
     thr_q[1] <= req_i.thr;
-    for (int i = 2; i <= 5; i++) begin
+    for (int i = 2; i <= 4; i++) begin
       m_q[i] <= m_q[i-1];
     end
-    for (int i = 2; i <= 9; i++) begin
+    for (int i = 2; i <= 8; i++) begin
       len_q[i] <= len_q[i-1];
     end
     for (int i = 2; i <= 11; i++) begin
       thr_q[i] <= thr_q[i-1];
+    end
+    for (int k = 0; k < Orders; k++) begin
+      weight_on_q[k] <= LenW'(k) < len_q[6];
+    end
+  end
+
+  // MODE COPIES
+  // Each order, and each group of 16 derivative bits, reads its own copy of the
+  // decoded mode, so that no register fans out over a whole stage. The keep
+  // attribute stops synthesis from joining the equal copies.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Orders; k++) begin
+      above64_q[k]  <= {Groups{m_code != ENT_M_64}};
+      above128_q[k] <= {Groups{m_code == ENT_M_256}};
+      m_fold_q[k]   <= m_q[2];
+      m_prob_q[k]   <= m_q[4];
+    end
+    for (int j = 1; j <= Terms; j++) begin
+      len_term_q[j] <= len_q[8];
     end
   end
 
@@ -212,6 +224,7 @@ module kt_entropy
   for (genvar k = 0; k < Orders; k++) begin : g_order
     localparam logic [Reach:0] Taps = pascal_mask(k);
 
+    logic [KT_WIN_W-1:0] counted;
     logic [KT_WIN_W-1:0] deriv;
     logic [  CountW-1:0] size;
     logic [  CountW-1:0] rest;
@@ -221,11 +234,20 @@ module kt_entropy
     logic [  TableW-1:0] entry;
 
     // DERIVATIVE AND GROUP COUNTS
+    // Bits of d^k inside the window, j < m - k
     always_comb begin
       for (int j = 0; j < KT_WIN_W; j++) begin
-        deriv[j] = ^(bits[j+:Reach+1] & Taps);
+        if (j + k < 64) begin
+          counted[j] = 1'b1;
+        end else if (j + k < 128) begin
+          counted[j] = above64_q[k][j/GroupW];
+        end else if (j + k < 256) begin
+          counted[j] = above128_q[k][j/GroupW];
+        end else begin
+          counted[j] = 1'b0;
+        end
+        deriv[j] = counted[j] && ^(bits[j+:Reach+1] & Taps);
       end
-      deriv = deriv & order_mask(m_q[1], k);
     end
 
     always_ff @(posedge clk_i) begin
@@ -241,7 +263,7 @@ module kt_entropy
 
     // FOLD
     always_comb begin
-      case (m_q[3])
+      case (m_fold_q[k])
         ENT_M_64:  size = CountW'(64 - k);
         ENT_M_128: size = CountW'(128 - k);
         default:   size = CountW'(256 - k);
@@ -263,7 +285,7 @@ module kt_entropy
 
     // PROBABILITY
     always_comb begin
-      case (m_q[5])
+      case (m_prob_q[k])
         ENT_M_64: begin
           prob = (ProbW'(fold2_q[k]) << 10) + (ProbW'(prod1_q[k]) << 4) + ProbW'(prod2_q[k] >> 2);
         end
@@ -316,7 +338,7 @@ module kt_entropy
   always_comb begin
     weighted = '0;
     for (int k = 0; k < Orders; k++) begin
-      if (LenW'(k) < len_q[7]) begin
+      if (weight_on_q[k]) begin
         weighted[k] = SumW'(entry_q[k]) << k;
       end
     end
@@ -343,7 +365,7 @@ module kt_entropy
   always_comb begin
     series[0] = SumW'(1 << (GuardW - 1));
     for (int j = 1; j <= Terms; j++) begin
-      series[j] = SumW'(series_term(scaled, len_q[9], j));
+      series[j] = SumW'(series_term(scaled, len_term_q[j], j));
     end
     series_pair = carry_save(series);
   end
