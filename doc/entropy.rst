@@ -163,6 +163,22 @@ rounding constant 8, to a carry-save pair, and the next stage adds the pair. The
 pair of Q + 8 is kept 21 bits wide and added modulo 2^21, because its words can
 carry past bit 20 although Q + 8 cannot.
 
+The window size and L are decoded in front of the first register, and each
+stage reads its own copies of them, so that no mode register drives a whole
+stage:
+
+* In the derivative stage, every order has one enable for m above 64 and one
+  for m above 128 per group of 16 bits, and each enable masks at most 16
+  derivative bits.
+* The fold and the probability stages keep one copy of the size code per order.
+* The weighted sum reads one enable per order (k < L), decoded a stage earlier.
+* The normalization keeps one copy of L per term of the series.
+
+We added the copies because a single register that masked the derivatives of
+all seven orders missed the clock on its buffer tree. The copies are equal, so
+they carry the ``keep`` attribute, which stops synthesis from joining them.
+They change no result and no latency.
+
 The unit keeps 16 bits of V. Over every sum that the table can produce, V is
 at most 0xFFFF (reached at m = 256), so the minimum of step 8 never acts and
 is not built.
@@ -173,7 +189,7 @@ is not built.
    * - Register
      - Contents
    * - 1
-     - Request, validity
+     - Request, validity, mask enables
    * - 2
      - Derivative bits counted in groups of 16
    * - 3
