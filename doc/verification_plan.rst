@@ -445,14 +445,14 @@ build folder on eight cores, most of it in the Verilator builds.
      - Lines
      - Branches
    * - ``kt_entropy.sv``
-     - 155 of 160 (96.9 %)
-     - 34 of 39 (87.2 %)
+     - 162 of 167 (97.0 %)
+     - 35 of 40 (87.5 %)
    * - the other 20 files
      - 100 %
      - 100 %
    * - Total
-     - 2,553 of 2,558 (99.8 %)
-     - 1,602 of 1,607 (99.7 %)
+     - 2,560 of 2,565 (99.8 %)
+     - 1,603 of 1,608 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.

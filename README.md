@@ -9,9 +9,10 @@ verdict per packet leaves in arrival order, and flows that leave the table are
 exported with their statistics.
 
 This is release 1.1. It holds the classifier `kt_top`, whose RTL is that of
-release 1.0, and its companion block, the policer and pacing engine
-`kt_pol_top`, which sits behind `kt_top` and acts on its verdicts at 16,384
-flows. Release 1.1 is the first release of the engine.
+release 1.0 apart from the entropy unit's mode decode, and its companion
+block, the policer and pacing engine `kt_pol_top`, which sits behind `kt_top`
+and acts on its verdicts at 16,384 flows. Release 1.1 is the first release
+of the engine.
 
 ```
  s_axis ─► kt_rx_parser ──────────────────────────────────────► m_pkt ──► s_pkt ─► kt_pol_join ──► m_pkt
@@ -127,7 +128,11 @@ in `tools/README.rst`.
 ## Measured results: classifier, release 1.0
 
 Each figure names the make target that measured it. Targets are those of the
-requirements. Every figure was measured on the released RTL.
+requirements. Every figure was measured on the released RTL, apart from a
+later change in the entropy unit, whose modes are now decoded a stage
+earlier. On that RTL we measured again the figures of `make synth`,
+`make test-targets`, `make entropy-error`, `make coverage`, `make gate-test`
+and `make gate-reset-x`, and those of `make pnr` for the entropy unit alone.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -144,8 +149,8 @@ requirements. Every figure was measured on the released RTL.
 | Entropy estimate against the floating-point formula | 2^-8 | 0.0015576 bound by analysis, 94 x 2^-16 worst seen | `make entropy-error` |
 | Multipliers | 2 | 2 instances of `kt_mul` (16x16, in kt_feature_alu) | `make synth` |
 | Flow state | 192 bits | 192 bits per entry, 20 macros of 2048x39 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | -137.1 ps (missed, see Known issues) | `make synth` |
-| Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +5 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | -153.3 ps (missed, see Known issues) | `make synth` |
+| Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +2 ps | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines, 99.7 % of branches, every cover point hit | `make coverage` |
 | Mutants killed | 30 of 30 | 30 of 30 | `make mutants` |
 | Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
@@ -155,8 +160,9 @@ requirements. Every figure was measured on the released RTL.
 | Synthesized netlist, top-level test | pass | `one_flow` passes against the model | `make gate-test` |
 | Netlist from X: control outputs known in and after reset | known | known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis at the ASAP7 slow corner (`make synth`) gives 84,679 um2 in all,
-of which 67,077 um2 are the 20 flow-table macros, and 26,245 flops.
+Synthesis at the ASAP7 slow corner (`make synth`) gives 84,701 um2 in all,
+of which 67,077 um2 are the 20 flow-table macros, and 26,390 flops in
+123,644 cells.
 
 ## Measured results: policer and pacing engine, release 1.1
 
@@ -189,17 +195,23 @@ are the 24 table macros, and 15,922 flops.
 Classifier, release 1.0:
 
 - `make synth` misses its target of non-negative setup slack before repair:
-  -137.1 ps over 31 endpoints. The worst path is the entropy unit's window
-  mode register, which fans out to about 1,200 mask gates (605 ps of it on
-  nets of over 16 readers), and the feature ALU's DiffMul stage is at
-  -30.1 ps. Two rounds of ALU retiming (the product registered unshifted,
-  then the shared `kt_mul` multiplier with carry-select sums) brought the
-  ALU from -110 ps to between +16 and -30 ps. The best figure for the whole
-  block was +16.4 ps, on the RTL of the second round before the multiplier
-  gained its addend row and the parser its wide set output, and it varies by
-  about 150 ps with changes elsewhere in the design. The layout estimate is
-  +5 ps and every unit closes in `make pnr`, so this is a timing margin risk,
-  not a functional one.
+  -153.3 ps over 85 endpoints, all in the feature ALU. The worst path runs
+  from the forwarded step (`handoff_q`) through the carry-select sums of the
+  MeanUse stage to the multiplier operand and the delta register, with 298 ps
+  of it on nets of over 16 readers. The DiffMul stage is at -117.6 ps. The
+  ALU's RTL has not changed since release 1.0, where the same build put it at
+  -30.1 ps. The entropy unit's window mode register, which fanned out to
+  about 1,200 mask gates, was then the worst path at -137.1 ps. The unit now
+  decodes its modes a stage earlier into copies per order, and its worst
+  path has +306.3 ps. Two rounds of ALU retiming (the product registered
+  unshifted, then the shared `kt_mul` multiplier with carry-select sums)
+  brought the ALU from -110 ps to between +16 and -30 ps. The best figure for
+  the whole block was +16.4 ps, on the RTL of the second round before the
+  multiplier gained its addend row and the parser its wide set output. The
+  figure varies by about 150 ps with changes elsewhere in the design, and the
+  ALU's own moved by 123 ps with the entropy change alone. The layout
+  estimate is +2 ps and every unit closes in `make pnr`, so this is a timing
+  margin risk, not a functional one.
 - `make pnr` lays out each unit alone (the design is above 40,000 cells),
   from one configuration (`syn/config.mk`) and one SDC (`syn/kt_top.sdc`),
   with generic port budgets in place of the real neighbours. The top-level
