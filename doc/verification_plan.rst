@@ -208,7 +208,11 @@ Registers, backpressure and reset
      - A CTRL or ENT_THR write and a counter read in the cycle of a first
        beat.
    * - ``regs_counters``
-     - Every counter, read while traffic runs and after it settles.
+     - Every counter, both words, read while traffic runs and after it
+       settles.
+   * - ``regs_counter_preset``
+     - Counters preset near 2^32 and 2^64 through their two words, carried
+       and wrapped by traffic, and read in pairs while it runs.
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
@@ -274,8 +278,19 @@ Verilator (``make test-<unit>-vl``).
        reset in traffic.
    * - regs
      - Register file against a model of the register map: held accesses,
-       PSLVERR rules, bank and in-flight rules, counters with their wrap,
-       the first-beat hold of TSCALE writes, and random accesses.
+       PSLVERR rules, bank and in-flight rules, the first-beat hold of
+       TSCALE writes, and random accesses. The 64-bit counters are read in
+       the cycle of an increment, carried into the high word between the two
+       reads of one count, preset near 2^64 and wrapped, and written in the
+       cycle of an increment.
+   * - apb
+     - The APB completer and its counter bank (``make test-apb``), behind a
+       small register block of every access kind and three counters with
+       5-bit increments, against a model: zero wait states, held access
+       phases of 0 to 6 cycles, PSLVERR for unmapped, read-only and
+       write-only words, refused writes and partial strobes, the counter
+       rules of the specification, reset with an access held over it, and
+       random accesses under random increments.
 
 Formal and model checking
 =========================
@@ -390,6 +405,11 @@ one by one.
        flushing, commit and node write while the shadow bank is busy. A
        commit with the active bank busy, a commit in the cycle of a first
        beat, and an access in the first cycle after reset.
+   * - Counters
+     - Carried by ``kt_apb_completer``: a carry into a high word, a low-word
+       read and a low-word write in the cycle of an increment of that
+       counter, a high-word write, and a held access phase, which only the
+       completer's own testbench reaches.
    * - Backpressure and reset
      - ``m_pkt`` held, ``m_pkt`` held with a frame half through, all three
        outputs held at once, the input stalled, issue waiting for a verdict
@@ -653,7 +673,10 @@ Engine unit testbenches
        flow control of ``kt_pol_rate``, in the simulator and in Verilator.
    * - pol-regs
      - ``kt_pol_regs`` against a model of its register map, in the simulator
-       and in Verilator, and ``sw/kt_pol_regs.h`` against the map.
+       and in Verilator, and ``sw/kt_pol_regs.h`` against the map. The
+       counter cases of the regs bench are repeated with byte amounts, and
+       ``regs_counter_preset`` of ``make test-pol`` presets counters near
+       2^32 and 2^64 and lets traffic carry and wrap them.
    * - pol-pipe
      - ``kt_pol_pipe`` and ``kt_pol_table`` against a serial reference of the
        metering rules, in the simulator only.
@@ -708,7 +731,7 @@ in its own process without writing coverage, so the bound module
 the target fails unless there is one for every test. The engine's files
 (``kt_pol_*.sv``) are reported in a table of their own, and each of them must
 reach 90 % of lines and of branches. The files the engine shares with
-``kt_top`` (the parser, FIFOs, RAM and reset synchronizer) count with
+``kt_top`` (the parser, FIFOs, RAM, reset synchronizer and APB completer) count with
 ``kt_top``, and the engine's tests add to their figures.
 
 Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:
