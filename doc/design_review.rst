@@ -346,3 +346,71 @@ that failed before the fix.
      - minor
      - ``STATUS`` reads both bits straight from the pipe's registers.
      - ``spec_ready_after_sweep``, ``spec_step_timing``
+
+Register files and counters
+===========================
+
+A reviewer with no part in the change that moved both register files onto the
+shared APB completer, with 64-bit counters read and written through a latch,
+read the requirements and the change's specification (the registers, requests
+that meet and reset of both blocks, and the completer's notes) and worked the
+cases below through it. Test names are those of ``make test-top`` unless
+another target is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Software clears ``PVD_OUT`` (high word 0, then low word 0), and an
+       extended verdict leaves on ``m_pvd`` two cycles before the edge that
+       ends the low-word write. The engine's increments land three cycles
+       after their event, so the count reads 1 after the clear. The
+       specification states the outcome only for an increment in the cycle
+       of the write and places the increment anywhere up to four cycles
+       after its event, so a testbench cannot tell whether 0 or 1 is right.
+       The same holds for every counter of both blocks, presets included.
+     - minor
+     - The specification gives each block's exact delay from a port event to
+       its increment and states the write rule in event cycles (an event
+       whose increment lands at or before the write's edge is lost).
+     - ``counter_clear_near_event`` in ``make test-top`` and
+       ``make test-pol``, a clear with one event at each offset from five
+       cycles before to one cycle after the write's edge, not yet written
+   * - C2
+     - A driver written for release 1.0 checks that ID reads 0x4B540100 and
+       then reads ``RX_PORT0`` at 0x104 and ``EXPORTS`` at 0x148. It gets
+       the latch and the low word of ``LATE_KEEP``, without PSLVERR. Every
+       counter but the first has moved in both blocks, yet both ID registers
+       still read the released versions, so software cannot tell the two
+       maps apart.
+     - moderate
+     - Both ID registers read a new major version, because the counter map
+       is not compatible, and the README no longer says that ``kt_top`` has
+       the RTL of release 1.0.
+     - ``regs_reset_values``, and ``regs_map`` of ``make test-pol``, once
+       they expect the new versions
+
+The other cases we worked follow the specification, and software can live
+with them:
+
+* a counter pair with another register access, or a low-word write of another
+  counter, between its two reads
+* two increments in consecutive cycles across a carry, and a low-word read in
+  the cycle of either
+* a high-word or low-word write in the cycle of an increment or of a pending
+  carry, and a preset of both words
+* a reset between the two reads of a pair, after which the high word reads 0,
+  and a counter access in the first cycle after reset
+* the largest increment, 16,383 bytes per transfer on ``m_pvd``, which
+  carries into a high word at most once in about 262,000 cycles
+* the counter words at 0x100 to 0x197 and 0x100 to 0x17F, each in a
+  naturally aligned window of the 12-bit address space, with 0x198 to 0x1FF
+  holes of ``kt_top``'s map
+* a held counter access, which neither block asks for, so only the
+  completer's own testbench reaches it
