@@ -513,9 +513,9 @@ Offset    Name           Access  Reset        Description
 ========  =============  ======  ===========  ===================================
 
 The counters from 0x100 are 64 bits wide and wrap. Each has its low word at
-the offset in the table and its high word at the offset plus 4. An event is
-counted at most four cycles after it happens. The port counters count by the
-port used in the key, so in 1x100G mode every packet counts on port 0.
+the offset in the table and its high word at the offset plus 4. The port
+counters count by the port used in the key, so in 1x100G mode every packet
+counts on port 0.
 
 Counters
 --------
@@ -539,6 +539,37 @@ word first. The two accesses of a pair must follow each other, because any
 low-word read or high-word write in between, of any counter, replaces the
 latch. A counter word written without all four strobes gets PSLVERR and
 changes neither the count nor the latch.
+
+We number clock edges so that cycle t ends at edge t, the edge at which a
+transfer of cycle t takes place. An increment changes the count at the edge
+where it lands. The counters below count an event at a port, and an event in
+cycle t lands at edge t + 1.
+
+===================================  ===========================================
+Counters                             Event
+===================================  ===========================================
+``RX_PKTS``, ``RX_PORT0`` to 3       first beat accepted on ``s_axis``
+``RX_STALLS``                        a stall cycle of ``s_axis`` after the sweep
+``VERDICTS``, ``ENT_LOW``            transfer on ``m_vrd``
+``EXPORTS``                          transfer on ``m_exp``
+===================================  ===========================================
+
+The other counters count events inside the block, which no port shows at a
+fixed cycle. Their increments land at most four cycles after the event.
+
+A low-word read whose access phase ends at edge r returns the count with
+every increment that landed at or before edge r - 1. For the counters above
+it includes an event of cycle r - 2 and not one of cycle r - 1.
+
+A low-word write whose access phase ends at edge w sets the count to the
+written value and loses every increment that lands at or before edge w,
+together with a carry into the high word that such an increment left
+pending. Increments that land after edge w add to the written value, and
+their carries reach the high word as usual. For the counters above, an event
+in cycle w - 1 or earlier is therefore lost, and one in cycle w or later is
+counted. For example, a low word preset to 0xFFFFFFFF under a high word H,
+with one event in cycle w, reads back as H + 1 in the high word and 0 in the
+low word. A high-word write changes no count.
 
 ID
 --
@@ -674,15 +705,19 @@ two packets of a new flow back to back          the first inserts, the second
                                                 hits
 TSCALE change with flows present or a packet    PSLVERR, no change
 in flight
-low-word read and an increment of that          the read returns the low word
-counter in the same cycle                       before the increment, and the
-                                                latch takes the high word
-                                                before it
+low-word read ending at edge r and an           the read returns the count
+increment landing at edge r (a port event of    without the increment, and the
+cycle r - 1)                                    latch takes the high word of
+                                                that count
 increments, a carry into bit 32 among them,     the high-word read returns the
 between the low-word and high-word read of one  latched word, so the pair is
 count                                           the count at the low-word read
-low-word write and an increment of that         the write wins and that
-counter in the same cycle                       increment is lost
+low-word write ending at edge w and an          the write wins, and that
+increment landing at or before edge w (a port   increment and its pending carry
+event of cycle w - 1 or earlier)                are lost
+low-word write ending at edge w and an          the increment adds to the
+increment landing after edge w (a port event    written value, with its carry
+of cycle w or later)                            into the high word
 high-word write and an increment in the same    the increment counts and the
 cycle                                           latch takes the written word
 low-word read between the two writes of a       the low-word write stores the

@@ -257,8 +257,9 @@ the block may ask for, which an assertion checks.
   units stays off the adder. ``kt_regs`` registers its event bits.
   ``kt_pol_regs`` registers its event record and then the amounts, because
   the colour decode and the byte select in front of a 32-bit add did not
-  meet the clock. Its events land three cycles after their cycle, within the
-  four of the specification.
+  meet the clock. An event of cycle t at a port therefore lands at edge
+  t + 2 in the engine and at edge t + 1 in ``kt_top``, with cycle t ending
+  at edge t.
 
 The ACL's register unit is meant to use ``hold_i`` for a row's last word that
 finds its pending register full and for a COMMIT that waits for older

@@ -329,8 +329,27 @@ count at the transfer on ``m_pvd``, by colour whether dropped or not (an
 unmetered packet is green). The other packet counters count when the packet is
 metered. ``IN_STALLS`` counts every such cycle once INIT_DONE is high, also
 while a time step is handled and while a verdict waits for its frame's last
-beat. Counters count an event at most
-four cycles after it happens. Byte counters add the saturated length L.
+beat. Byte counters add the saturated length L.
+
+The engine registers its events once more than ``kt_top``, so an event at a
+port lands one edge later, with edges numbered as in Counters:
+
+================================  ==================================  ==========
+Counters                          Event in cycle t                    Lands at
+================================  ==================================  ==========
+``PKTS_*``, ``BYTES_*``,          transfer on ``m_pvd``               edge t + 2
+``PVD_OUT``
+``IN_STALLS``                     a stall cycle of ``s_vrd`` or       edge t + 2
+                                  ``s_pkt``
+other counters                    metering or a time step, inside     at most
+                                  the engine                          t + 4
+================================  ==================================  ==========
+
+The rules of Counters then apply to the edge where an increment lands. A
+low-word write whose access phase ends at edge w loses a port event of cycle
+w - 2 or earlier and counts one of cycle w - 1 or later. A low-word read whose
+access phase ends at edge r includes a port event of cycle r - 3 and not one
+of cycle r - 2.
 
 =======  ==========  ===============================================
 Bits     Field       CLASS[c]
@@ -395,7 +414,9 @@ time step with packets queued                   queued packets are metered
                                                 before the table is cleared
 verdict before its frame's last beat            the verdict waits on ``s_vrd``
 counter words and increments                    as in Requests that meet, with
-                                                the engine's own latch
+                                                the engine's own latch and its
+                                                port events landing at edge
+                                                t + 2
 ==============================================  ===============================
 
 Engine reset
