@@ -551,6 +551,76 @@ TB_TEST(registers, regs_counter_preset) {
              "VERDICTS did not carry to 0x%016llx", (unsigned long long)sent);
 }
 
+// VERDICTS cleared (high word, then low word) with one verdict sent in each
+// cycle from five before to one after the low-word write's access phase,
+// then preset to 0xFFFFFFFF with a verdict whose increment lands at or right
+// after the write's edge. A transfer on m_vrd in cycle t counts at edge t + 1,
+// and the write keeps only increments that land after its own edge.
+TB_TEST(registers, counter_clear_near_event) {
+  env.set_watchdog(400000);
+  start(env);
+  constexpr int kDelay = 1;
+  uint64_t early = 0;
+  uint64_t release = 0;
+  env.ready_vrd(Ready::by([&](uint64_t cycle) { return cycle == early || cycle == release; }));
+  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 18);
+  size_t next = 0;
+
+  // Two verdicts wait on m_vrd. The first leaves well ahead of the write, the
+  // second at its offset from the low-word write's access phase in cycle w.
+  auto write_near_verdict = [&](uint32_t high, uint32_t low, int offset, bool read_back) {
+    if (next + 2 > frames.size()) throw Abort{"out of frames"};
+    env.send(frames[next++]);
+    env.send(frames[next++]);
+    env.wait_until([&] { return env.source_idle(); }, 2000, "the frames to be sent");
+    env.step(150);
+    const uint64_t sent = env.verdicts_seen();
+    early = env.cycle() + 2;
+    const uint64_t w = env.cycle() + 14;
+    release = uint64_t(int64_t(w) + offset);
+    env.step(4);
+    if (env.verdicts_seen() != sent + 1) throw Abort{"no verdict was waiting on m_vrd"};
+    env.step(w - 3 - env.cycle());
+    env.apb_post(true, kVerdicts + kCounterHigh, high);
+    const unsigned write = env.apb_post(true, kVerdicts, low);
+    unsigned read_low = 0;
+    unsigned read_high = 0;
+    if (read_back) {
+      read_low = env.apb_post(false, kVerdicts);
+      read_high = env.apb_post(false, kVerdicts + kCounterHigh);
+    }
+    env.wait_until([&] { return env.apb_idle() && env.cycle() > release; }, 100, "the writes and the verdict");
+    if (env.apb_result(write).cycle != w) throw Abort{"the low-word write missed its planned cycle"};
+    if (env.verdicts_seen() != sent + 2 || env.verdict_cycles().back() != release)
+      throw Abort{"the second verdict missed its planned cycle"};
+    if (!read_back) return uint64_t(0);
+    return uint64_t(env.apb_result(read_high).data) << 32 | env.apb_result(read_low).data;
+  };
+
+  // CLEARS
+  for (int offset = -5; offset <= 1; ++offset) {
+    write_near_verdict(0, 0, offset, false);
+    env.step(10);
+    const uint64_t want = offset + kDelay > 0 ? 1 : 0;
+    const uint32_t low = env.read(kVerdicts);
+    const uint32_t high = env.read(kVerdicts + kCounterHigh);
+    env.expect(low == want && high == 0, "verdict %d cycles from the clear: VERDICTS 0x%08x%08x, expected %llu",
+               offset, high, low, (unsigned long long)want);
+  }
+
+  // PRESETS across the carry, read back at once
+  for (int offset = -kDelay; offset <= 1 - kDelay; ++offset) {
+    const uint64_t count = write_near_verdict(5, 0xFFFFFFFF, offset, true);
+    const uint64_t want = offset + kDelay > 0 ? 0x600000000ull : 0x5FFFFFFFFull;
+    env.expect(count == want, "verdict %d cycles from the preset: VERDICTS 0x%016llx, expected 0x%016llx", offset,
+               (unsigned long long)count, (unsigned long long)want);
+  }
+
+  env.ready_vrd(Ready::always());
+  env.drain();
+  read_all_counters(env);
+}
+
 TB_TEST(registers, regs_counters) {
   env.set_watchdog(1000000);
   start(env, kt::kCtrlReset | 1u);
