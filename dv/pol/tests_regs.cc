@@ -137,4 +137,76 @@ KP_TEST(regs, regs_counter_preset) {
   finish_checks(env);
 }
 
+// PVD_OUT cleared (high word, then low word) with one extended verdict sent
+// in each cycle from five before to one after the low-word write's access
+// phase, then preset to 0xFFFFFFFF with an extended verdict whose increment
+// lands at or right after the write's edge. A transfer on m_pvd in cycle t
+// counts at edge t + 2, and the write keeps only increments that land after
+// its own edge.
+KP_TEST(regs, counter_clear_near_event) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  constexpr int kDelay = 2;
+  uint64_t early = 0;
+  uint64_t release = 0;
+  env.ready_pvd(Ready::by([&](uint64_t cycle) { return cycle == early || cycle == release; }));
+  unsigned flow = 0;
+
+  // Two extended verdicts wait on m_pvd. The first leaves well ahead of the
+  // write, the second at its offset from the low-word write's access phase
+  // in cycle w.
+  auto write_near_pvd = [&](uint32_t high, uint32_t low, int offset, bool read_back) {
+    for (unsigned i = 0; i < 2; ++i) env.send(frame_of(class_flow(1, flow++), 64), verdict_word(rng, 1));
+    env.wait_until([&] { return env.source().idle(); }, 2000, "the frames to be sent");
+    env.step(150);
+    const uint64_t sent = env.pvd_seen();
+    early = env.cycle() + 2;
+    const uint64_t w = env.cycle() + 14;
+    release = uint64_t(int64_t(w) + offset);
+    env.step(4);
+    if (env.pvd_seen() != sent + 1) throw Abort{"no extended verdict was waiting on m_pvd"};
+    env.step(w - 3 - env.cycle());
+    env.post(true, kRegPvdOut + kCounterHigh, high);
+    const unsigned write = env.post(true, kRegPvdOut, low);
+    unsigned read_low = 0;
+    unsigned read_high = 0;
+    if (read_back) {
+      read_low = env.post(false, kRegPvdOut);
+      read_high = env.post(false, kRegPvdOut + kCounterHigh);
+    }
+    env.wait_until([&] { return env.apb_idle() && env.cycle() > release; }, 100, "the writes and the verdict");
+    if (env.posted(write).cycle != w) throw Abort{"the low-word write missed its planned cycle"};
+    if (env.pvd_seen() != sent + 2 || env.pvd_cycles().back() != release)
+      throw Abort{"the second extended verdict missed its planned cycle"};
+    if (!read_back) return uint64_t(0);
+    return uint64_t(env.posted(read_high).data) << 32 | env.posted(read_low).data;
+  };
+
+  // CLEARS
+  for (int offset = -5; offset <= 1; ++offset) {
+    write_near_pvd(0, 0, offset, false);
+    env.step(10);
+    const uint64_t want = offset + kDelay > 0 ? 1 : 0;
+    const uint32_t low = env.read(kRegPvdOut);
+    const uint32_t high = env.read(kRegPvdOut + kCounterHigh);
+    env.expect(low == want && high == 0, "extended verdict %d cycles from the clear: PVD_OUT 0x%08x%08x, "
+               "expected %llu", offset, high, low, (unsigned long long)want);
+  }
+
+  // PRESETS across the carry, read back at once
+  for (int offset = -kDelay; offset <= 1 - kDelay; ++offset) {
+    const uint64_t count = write_near_pvd(5, 0xFFFFFFFF, offset, true);
+    const uint64_t want = offset + kDelay > 0 ? 0x600000000ull : 0x5FFFFFFFFull;
+    env.expect(count == want, "extended verdict %d cycles from the preset: PVD_OUT 0x%016llx, expected 0x%016llx",
+               offset, (unsigned long long)count, (unsigned long long)want);
+  }
+
+  // A settled clear lets the final check compare PVD_OUT with the model again
+  env.ready_pvd(Ready::always());
+  env.drain();
+  env.write(kRegPvdOut + kCounterHigh, 0);
+  env.write(kRegPvdOut, 0);
+  finish_checks(env);
+}
+
 }  // namespace kp_tb
