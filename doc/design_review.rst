@@ -376,12 +376,17 @@ another target is given.
        after its event, so a testbench cannot tell whether 0 or 1 is right.
        The same holds for every counter of both blocks, presets included.
      - minor
-     - The specification gives each block's exact delay from a port event to
-       its increment and states the write rule in event cycles (an event
-       whose increment lands at or before the write's edge is lost).
-     - ``counter_clear_near_event`` in ``make test-top`` and
-       ``make test-pol``, a clear with one event at each offset from five
-       cycles before to one cycle after the write's edge, not yet written
+     - The specification numbers edges so that cycle t ends at edge t and
+       gives each block's delay from a port event to its increment, edge
+       t + 1 in ``kt_top`` and t + 2 in the engine. A low-word write ending
+       at edge w loses every increment that lands at or before w, with the
+       carry it left pending, and later increments add to the written value.
+       The RTL already behaved so and is unchanged.
+     - ``counter_clear_near_event`` in ``make test-top`` (``VERDICTS``) and
+       ``make test-pol`` (``PVD_OUT``), a clear with one event at each
+       offset from five cycles before to one cycle after the write's edge,
+       and a low-word preset of 0xFFFFFFFF with the increment landing at
+       that edge and at the next
    * - C2
      - A driver written for release 1.0 checks that ID reads 0x4B540100 and
        then reads ``RX_PORT0`` at 0x104 and ``EXPORTS`` at 0x148. It gets

@@ -213,6 +213,12 @@ Registers, backpressure and reset
    * - ``regs_counter_preset``
      - Counters preset near 2^32 and 2^64 through their two words, carried
        and wrapped by traffic, and read in pairs while it runs.
+   * - ``counter_clear_near_event``
+     - ``VERDICTS`` cleared high word first with one verdict sent in each
+       cycle from five before to one after the low-word write's access
+       phase, each count read back against the rule of Counters. Then a
+       low-word preset of 0xFFFFFFFF with the verdict's increment landing at
+       the write's edge (lost) and at the next (carried into the high word).
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
@@ -513,8 +519,9 @@ cycle it checks ``m_pkt`` beat by beat, every extended verdict in order
 against the model, the hold rules of both output streams, that no input ready
 follows its valid, and every APB read and PSLVERR of the engine. Counter reads
 in traffic must lie within the events of the last five cycles, one cycle
-looser than the specification's four, which ``spec_counter_latency`` checks
-exactly. Each test runs
+looser than the specification's four for events inside the engine.
+``spec_counter_latency`` checks the bound on port events, and
+``counter_clear_near_event`` their exact edge around a write. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
@@ -582,6 +589,10 @@ Engine tests by feature
    * - ``regs_map``, ``regs_encodings``, ``regs_profile_limits``
      - Every word of the map, holes, unaligned and read-only accesses, field
        encodings, the profile shadow and the limits of T and tolerance.
+   * - ``counter_clear_near_event``
+     - The clear and preset cases of ``counter_clear_near_event`` of
+       ``make test-top``, on ``PVD_OUT`` with its port events landing at
+       edge t + 2.
    * - ``random_direct``, ``chain_random``
      - Random traffic, classes, backpressure, writes and resets in mid-traffic,
        driven directly and behind ``kt_top``.
