@@ -554,8 +554,9 @@ TB_TEST(registers, regs_counter_preset) {
 // VERDICTS cleared (high word, then low word) with one verdict sent in each
 // cycle from five before to one after the low-word write's access phase,
 // then preset to 0xFFFFFFFF with a verdict whose increment lands at or right
-// after the write's edge. A transfer on m_vrd in cycle t counts at edge t + 1,
-// and the write keeps only increments that land after its own edge.
+// after the write's edge, then RX_PKTS cleared around a first beat in the
+// same way. A port event in cycle t counts at edge t + 1, and the write keeps
+// only increments that land after its own edge.
 TB_TEST(registers, counter_clear_near_event) {
   env.set_watchdog(400000);
   start(env);
@@ -563,7 +564,7 @@ TB_TEST(registers, counter_clear_near_event) {
   uint64_t early = 0;
   uint64_t release = 0;
   env.ready_vrd(Ready::by([&](uint64_t cycle) { return cycle == early || cycle == release; }));
-  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 18);
+  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 25);
   size_t next = 0;
 
   // Two verdicts wait on m_vrd. The first leaves well ahead of the write, the
@@ -617,6 +618,32 @@ TB_TEST(registers, counter_clear_near_event) {
   }
 
   env.ready_vrd(Ready::always());
+  env.drain();
+
+  // RX_PKTS cleared around a first beat held until its planned cycle
+  for (int offset = -5; offset <= 1; ++offset) {
+    if (next >= frames.size()) throw Abort{"out of frames"};
+    const uint64_t accepted = env.packets_accepted();
+    const uint64_t w = env.cycle() + 14;
+    const uint64_t beat = uint64_t(int64_t(w) + offset);
+    env.hold_until(beat);
+    env.send(frames[next++]);
+    env.step(w - 3 - env.cycle());
+    env.apb_post(true, kRxPkts + kCounterHigh, 0);
+    const unsigned write = env.apb_post(true, kRxPkts, 0);
+    env.wait_until([&] { return env.apb_idle() && env.packets_accepted() > accepted; }, 100,
+                   "the write and the first beat");
+    if (env.apb_result(write).cycle != w) throw Abort{"the low-word write missed its planned cycle"};
+    if (env.accept_log().back() != beat) throw Abort{"the first beat missed its planned cycle"};
+    env.step(10);
+    const uint64_t want = offset + kDelay > 0 ? 1 : 0;
+    const uint32_t low = env.read(kRxPkts);
+    const uint32_t high = env.read(kRxPkts + kCounterHigh);
+    env.expect(low == want && high == 0, "first beat %d cycles from the clear: RX_PKTS 0x%08x%08x, expected %llu",
+               offset, high, low, (unsigned long long)want);
+    env.wait_until([&] { return env.source_idle(); }, 2000, "the frame to be sent");
+  }
+
   env.drain();
   read_all_counters(env);
 }
