@@ -382,7 +382,8 @@ another target is given.
        at edge w loses every increment that lands at or before w, with the
        carry it left pending, and later increments add to the written value.
        The RTL already behaved so and is unchanged.
-     - ``counter_clear_near_event`` in ``make test-top`` (``VERDICTS``) and
+     - ``counter_clear_near_event`` in ``make test-top`` (``VERDICTS`` and
+       ``RX_PKTS``) and
        ``make test-pol`` (``PVD_OUT``), a clear with one event at each
        offset from five cycles before to one cycle after the write's edge,
        and a low-word preset of 0xFFFFFFFF with the increment landing at

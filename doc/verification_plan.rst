@@ -218,7 +218,8 @@ Registers, backpressure and reset
        cycle from five before to one after the low-word write's access
        phase, each count read back against the rule of Counters. Then a
        low-word preset of 0xFFFFFFFF with the verdict's increment landing at
-       the write's edge (lost) and at the next (carried into the high word).
+       the write's edge (lost) and at the next (carried into the high word),
+       and ``RX_PKTS`` cleared around a first beat in the same way.
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
