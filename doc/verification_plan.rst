@@ -213,6 +213,13 @@ Registers, backpressure and reset
    * - ``regs_counter_preset``
      - Counters preset near 2^32 and 2^64 through their two words, carried
        and wrapped by traffic, and read in pairs while it runs.
+   * - ``counter_clear_near_event``
+     - ``VERDICTS`` cleared high word first with one verdict sent in each
+       cycle from five before to one after the low-word write's access
+       phase, each count read back against the rule of Counters. Then a
+       low-word preset of 0xFFFFFFFF with the verdict's increment landing at
+       the write's edge (lost) and at the next (carried into the high word),
+       and ``RX_PKTS`` cleared around a first beat in the same way.
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
@@ -476,14 +483,14 @@ build folder on eight cores, most of it in the Verilator builds.
      - Lines
      - Branches
    * - ``kt_entropy.sv``
-     - 155 of 160 (96.9 %)
-     - 34 of 39 (87.2 %)
+     - 162 of 167 (97.0 %)
+     - 35 of 40 (87.5 %)
    * - the other 20 files
      - 100 %
      - 100 %
    * - Total
-     - 2,553 of 2,558 (99.8 %)
-     - 1,602 of 1,607 (99.7 %)
+     - 2,560 of 2,565 (99.8 %)
+     - 1,603 of 1,608 (99.7 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
@@ -513,8 +520,9 @@ cycle it checks ``m_pkt`` beat by beat, every extended verdict in order
 against the model, the hold rules of both output streams, that no input ready
 follows its valid, and every APB read and PSLVERR of the engine. Counter reads
 in traffic must lie within the events of the last five cycles, one cycle
-looser than the specification's four, which ``spec_counter_latency`` checks
-exactly. Each test runs
+looser than the specification's four for events inside the engine.
+``spec_counter_latency`` checks the bound on port events, and
+``counter_clear_near_event`` their exact edge around a write. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
@@ -582,6 +590,10 @@ Engine tests by feature
    * - ``regs_map``, ``regs_encodings``, ``regs_profile_limits``
      - Every word of the map, holes, unaligned and read-only accesses, field
        encodings, the profile shadow and the limits of T and tolerance.
+   * - ``counter_clear_near_event``
+     - The clear and preset cases of ``counter_clear_near_event`` of
+       ``make test-top``, on ``PVD_OUT`` with its port events landing at
+       edge t + 2.
    * - ``random_direct``, ``chain_random``
      - Random traffic, classes, backpressure, writes and resets in mid-traffic,
        driven directly and behind ``kt_top``.
