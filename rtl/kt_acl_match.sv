@@ -4,7 +4,11 @@
 module kt_acl_match
   import kt_pkg::*;
   import kt_acl_pkg::*;
-(
+#(
+  parameter int unsigned Levels = KA_LEVELS,  // the walk's, which sets the read cycles
+  parameter int unsigned Slots = KA_SLOTS,
+  localparam int unsigned SlotW = $clog2(Slots)
+) (
   input logic                  clk_i,
   input logic                  rst_ni,
   input logic [KA_PHASE_W-1:0] phase_i,
@@ -14,11 +18,11 @@ module kt_acl_match
   input ka_walk_res_t res_i,
 
   // Rule row writes
-  input  logic                     rule_wr_valid_i,
-  input  logic     [KA_SLOT_W-1:0] rule_wr_slot_i,
-  input  ka_rule_t                 rule_wr_row_i,
-  output logic                     rule_wr_done_o,
-  output logic                     force_slot_o,
+  input  logic                 rule_wr_valid_i,
+  input  logic     [SlotW-1:0] rule_wr_slot_i,
+  input  ka_rule_t             rule_wr_row_i,
+  output logic                 rule_wr_done_o,
+  output logic                 force_slot_o,
 
   // Verdicts to the queue
   output logic    push_o,
@@ -28,10 +32,12 @@ module kt_acl_match
 );
 
   // Rule reads 0, 1 and 2 of a lookup fall in cycles 17, 18 and 19 after its
-  // issue, which are these phases of the grid.
-  localparam logic [KA_PHASE_W-1:0] Read0Phase = KA_PHASE_W'((KA_LAST_READ - 2) % KA_SLOT);
-  localparam logic [KA_PHASE_W-1:0] Read1Phase = KA_PHASE_W'((KA_LAST_READ - 1) % KA_SLOT);
-  localparam logic [KA_PHASE_W-1:0] Read2Phase = KA_PHASE_W'(KA_LAST_READ % KA_SLOT);
+  // issue, which are these phases of the grid. Each level fewer moves them two
+  // cycles earlier.
+  localparam int unsigned LastRead = KA_LAST_READ - KA_LEVEL_CYCLES * (KA_LEVELS - Levels);
+  localparam logic [KA_PHASE_W-1:0] Read0Phase = KA_PHASE_W'((LastRead - 2) % KA_SLOT);
+  localparam logic [KA_PHASE_W-1:0] Read1Phase = KA_PHASE_W'((LastRead - 1) % KA_SLOT);
+  localparam logic [KA_PHASE_W-1:0] Read2Phase = KA_PHASE_W'(LastRead % KA_SLOT);
 
   typedef struct packed {
     logic [KA_LEAF_SLOTS-1:0]                needed;
@@ -143,14 +149,15 @@ module kt_acl_match
   assign rule_we        = rule_wr_valid_i && !read_needed;
   assign rule_wr_done_o = rule_we;
 
+  // Below the package's size only the low bits of a slot are used
   kt_ram_sp #(
-      .Depth(KA_SLOTS),
+      .Depth(Slots),
       .Width(KA_RULE_W)
   ) u_rules (
     .clk_i  (clk_i),
     .req_i  (read_needed || rule_we),
     .we_i   (rule_we),
-    .addr_i (rule_we ? rule_wr_slot_i : read_slot),
+    .addr_i (rule_we ? rule_wr_slot_i : SlotW'(read_slot)),
     .wdata_i(rule_wr_row_i),
     .rdata_o(rule_rdata)
   );
@@ -271,7 +278,7 @@ module kt_acl_match
   // ---------------------------------------------------------------------------
   // Results of reads 0 to 2 arrive in cycles 20 to 22 after issue. A strict
   // compare keeps the earlier read on equal priorities.
-  localparam logic [KA_PHASE_W-1:0] FirstResultPhase = KA_PHASE_W'((KA_LAST_READ + 1) % KA_SLOT);
+  localparam logic [KA_PHASE_W-1:0] FirstResultPhase = KA_PHASE_W'((LastRead + 1) % KA_SLOT);
 
   candidate_t best_q;
   logic       done_valid_q;
@@ -336,7 +343,7 @@ module kt_acl_match
   `KT_ASSERT(leaves_on_grid, res_valid_i |-> (phase_i == Read0Phase))
   `KT_ASSERT(no_write_in_read, rule_we |-> !read_needed)
   `KT_ASSERT(rule_write_lands, rule_wr_valid_i |-> ##[0:KA_RULE_LAND_MAX-1] rule_wr_done_o)
-  `KT_ASSERT(forced_slot_free, force_slot_o |-> ##(KA_LAST_READ-2) !read_needed)
+  `KT_ASSERT(forced_slot_free, force_slot_o |-> ##(LastRead-2) !read_needed)
   `KT_ASSERT(push_known, push_o |-> !$isunknown(avd_o))
   `KT_ASSERT_KNOWN(control_known, {read_needed, rule_we, force_slot_o, push_o})
   `KT_COVER(forced_slot, force_slot_o)

@@ -4,7 +4,9 @@
 module kt_acl_out
   import kt_pkg::*;
   import kt_acl_pkg::*;
-(
+#(
+  parameter int unsigned Depth = KA_OUT_DEPTH
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -22,10 +24,10 @@ module kt_acl_out
   output ka_evt_t evt_o
 );
 
-  // Credits bound the verdicts to KA_OUT_DEPTH over the FIFO and the output
-  // register together, so the FIFO never fills.
-  localparam int unsigned FifoLevelW = $clog2(KA_OUT_DEPTH + 1);
-  localparam int unsigned CountW = $clog2(KA_OUT_DEPTH + 1);
+  // Credits bound the verdicts to Depth over the FIFO and the output register
+  // together, so the FIFO never fills.
+  localparam int unsigned FifoLevelW = $clog2(Depth + 1);
+  localparam int unsigned CountW = $clog2(Depth + 1);
 
   logic    [    CountW-1:0] reserved_q;  // credits taken and not yet pushed
   logic    [    CountW-1:0] held;
@@ -47,7 +49,7 @@ module kt_acl_out
   // CREDITS
   // ---------------------------------------------------------------------------
   assign held     = CountW'(fifo_level) + CountW'(out_valid_q);
-  assign credit_o = (held + reserved_q) < CountW'(KA_OUT_DEPTH);
+  assign credit_o = (held + reserved_q) < CountW'(Depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,7 +75,7 @@ module kt_acl_out
 
   kt_fifo #(
       .Width($bits(ka_avd_t)),
-      .Depth(KA_OUT_DEPTH)
+      .Depth(Depth)
   ) u_fifo (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -122,7 +124,7 @@ module kt_acl_out
   `KT_ASSERT(reserve_with_credit, reserve_i |-> credit_o)
   `KT_ASSERT(push_reserved, push_i |-> (reserved_q != '0))
   `KT_ASSERT(fifo_room, fifo_push |-> !fifo_full)
-  `KT_ASSERT_ALWAYS(credit_bound, (held + reserved_q) <= CountW'(KA_OUT_DEPTH))
+  `KT_ASSERT_ALWAYS(credit_bound, (held + reserved_q) <= CountW'(Depth))
   `KT_ASSERT(push_reserved_zero, push_i |-> (avd_i.reserved == '0))
   `KT_ASSERT(push_known, push_i |-> !$isunknown(avd_i))
   `KT_ASSERT(avd_hold, m_avd_tvalid_o && !m_avd_tready_i |=> m_avd_tvalid_o && $stable

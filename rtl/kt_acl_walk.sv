@@ -4,7 +4,12 @@
 module kt_acl_walk
   import kt_pkg::*;
   import kt_acl_pkg::*;
-(
+#(
+  parameter  int unsigned Levels    = KA_LEVELS,           // level memories below the roots
+  parameter  int unsigned Nodes     = KA_NODES,            // per level
+  localparam int unsigned LevelW    = $clog2(Levels + 1),
+  localparam int unsigned NodeAddrW = $clog2(Nodes)
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -21,11 +26,11 @@ module kt_acl_walk
   output logic [KA_PHASE_W-1:0] phase_o,
 
   // Node row writes
-  input  logic                          node_wr_valid_i,
-  input  logic     [    KA_LEVEL_W-1:0] node_wr_level_i,
-  input  logic     [KA_NODE_ADDR_W-1:0] node_wr_index_i,
-  input  ka_node_t                      node_wr_row_i,
-  output logic                          node_wr_done_o,
+  input  logic                     node_wr_valid_i,
+  input  logic     [   LevelW-1:0] node_wr_level_i,
+  input  logic     [NodeAddrW-1:0] node_wr_index_i,
+  input  ka_node_t                 node_wr_row_i,
+  output logic                     node_wr_done_o,
 
   // Program and commit
   input  ka_program_t                shadow_i,
@@ -43,7 +48,10 @@ module kt_acl_walk
   output ka_evt_t evt_o
 );
 
-  localparam int unsigned Stages = KA_WALK_CYCLES;  // token registers 1 to 17
+  // Fewer levels shorten the walk by two cycles each
+  localparam int unsigned Shortened = KA_LEVEL_CYCLES * (KA_LEVELS - Levels);
+  localparam int unsigned Stages = KA_WALK_CYCLES - Shortened;  // token registers 1 to 17
+  localparam int unsigned LastRead = KA_LAST_READ - Shortened;
 
   // ---------------------------------------------------------------------------
   // SLOT GRID
@@ -105,18 +113,17 @@ module kt_acl_walk
   // ---------------------------------------------------------------------------
   // Bit k of live_q is a key in cycle k after its issue, and old_q marks
   // those that issued before the last commit.
-  logic [KA_LAST_READ-1:1] live_q;
-  logic [  KA_LAST_READ:1] old_q;
+  logic [LastRead-1:1] live_q;
+  logic [  LastRead:1] old_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
       old_q  <= '0;
     end else begin
-      live_q <= {live_q[KA_LAST_READ-2:1], issue};
+      live_q <= {live_q[LastRead-2:1], issue};
       old_q <= {
-        live_q[KA_LAST_READ-1:1] & (old_q[KA_LAST_READ-1:1] | {(KA_LAST_READ - 1) {commit_fire}}),
-        1'b0
+        live_q[LastRead-1:1] & (old_q[LastRead-1:1] | {(LastRead - 1) {commit_fire}}), 1'b0
       };
     end
   end
@@ -204,28 +211,29 @@ module kt_acl_walk
   // Level L is read from register 2L and its node decoded from register
   // 2L + 1, so both trees read a level in two phases of the slot and the
   // third phase, (2L + 2) mod 3, is left for node writes.
-  ka_node_t                   node_rdata [1:KA_LEVELS];
-  logic                       level_req  [1:KA_LEVELS];
-  logic                       level_we   [1:KA_LEVELS];
-  logic                       level_read [1:KA_LEVELS];
-  logic                       level_write[1:KA_LEVELS];
-  logic         [KA_LEVELS:1] level_done;
-  ka_walk_tok_t               step_tok   [0:KA_LEVELS];
+  ka_node_t                node_rdata [1:Levels];
+  logic                    level_req  [1:Levels];
+  logic                    level_we   [1:Levels];
+  logic                    level_read [1:Levels];
+  logic                    level_write[1:Levels];
+  logic         [Levels:1] level_done;
+  ka_walk_tok_t            step_tok   [0:Levels];
 
-  for (genvar level = 1; level <= KA_LEVELS; level++) begin : g_level
+  // Below the package's sizes only the low bits of a child address are used
+  for (genvar level = 1; level <= Levels; level++) begin : g_level
     localparam logic [KA_PHASE_W-1:0] WritePhase = KA_PHASE_W'((2 * level + 2) % KA_SLOT);
-    logic [KA_NODE_ADDR_W-1:0] addr;
+    logic [NodeAddrW-1:0] addr;
 
     assign level_read[level] = tok_q[2*level].valid && !tok_q[2*level].done;
-    assign level_write[level] = node_wr_valid_i && (node_wr_level_i == KA_LEVEL_W'(level)) &&
+    assign level_write[level] = node_wr_valid_i && (node_wr_level_i == LevelW'(level)) &&
         (phase_q == WritePhase);
     assign level_req[level] = level_read[level] || level_write[level];
     assign level_we[level] = level_write[level];
     assign level_done[level] = level_write[level];
-    assign addr = level_write[level] ? node_wr_index_i : tok_q[2*level].addr;
+    assign addr = level_write[level] ? node_wr_index_i : NodeAddrW'(tok_q[2*level].addr);
 
     kt_ram_sp #(
-        .Depth(KA_NODES),
+        .Depth(Nodes),
         .Width($bits(ka_node_t))
     ) u_nodes (
       .clk_i  (clk_i),
@@ -242,7 +250,7 @@ module kt_acl_walk
   assign node_wr_done_o = |level_done;
 
   // One decode per level, shared by both trees
-  for (genvar level = 0; level <= KA_LEVELS; level++) begin : g_step
+  for (genvar level = 0; level <= Levels; level++) begin : g_step
     ka_walk_tok_t tok;
     ka_node_t node;
     kt_full_key_t key;
@@ -270,7 +278,7 @@ module kt_acl_walk
 
     assign shifted = KA_NODE_ADDR_W'(chunk >> node.body.inner.shift);
     assign width_mask = KA_NODE_ADDR_W'((1 << node.body.inner.width) - 1);
-    assign legal = (level < KA_LEVELS) && ka_inner_legal(
+    assign legal = (level < Levels) && ka_inner_legal(
         node.body.inner.chunk, node.body.inner.shift, node.body.inner.width, node.body.inner.base
     );
 
@@ -361,7 +369,7 @@ module kt_acl_walk
       two_generations,
       res_valid_o |-> (res_o.issue.generation == gen_q) || (res_o.issue.generation == gen_q - 1'b1))
   `KT_ASSERT(old_generation_only_old,
-             res_valid_o && (res_o.issue.generation != gen_q) |-> old_q[KA_WALK_CYCLES])
+             res_valid_o && (res_o.issue.generation != gen_q) |-> old_q[Stages])
   `KT_ASSERT_KNOWN(issue_known, {issue, commit_fire, old_live_o})
   `KT_ASSERT(res_known, res_valid_o |-> !$isunknown(res_o))
   `KT_COVER(commit_held_by_old, boundary && commit_req_i && old_live_o)
