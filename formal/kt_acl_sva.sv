@@ -76,35 +76,48 @@ module kt_acl_sva
   // T0 reads level L in cycle 2L after issue and T1 one cycle later. Each read
   // is at the walk's address and returns the row that the walk used at issue.
   for (genvar level = 1; level <= Levels; level++) begin : g_level
-    property p_node_read(logic read, logic [NodeAddrW-1:0] addr, ka_node_t node, int unsigned delay);
+    localparam int unsigned T0Read = 2 * level;
+    localparam int unsigned T1Read = 2 * level + 1;
+
+    property p_t0_read;
       logic [NodeAddrW-1:0] expected_addr;
       ka_node_t expected_node;
-      (issue_i && read, expected_addr = addr, expected_node = node)
-      |-> ##delay (node_read_i[level] && node_addr_i[level] == expected_addr)
+      (issue_i && walk0_read_i[level], expected_addr = walk0_addr_i[level],
+       expected_node = walk0_node_i[level])
+      |-> ##T0Read (node_read_i[level] && node_addr_i[level] == expected_addr)
           ##1 node_rdata_i[level] == expected_node;
     endproperty
 
-    `KT_ASSERT(t0_read, p_node_read(walk0_read_i[level], walk0_addr_i[level], walk0_node_i[level],
-                                    2 * level))
-    `KT_ASSERT(t1_read, p_node_read(walk1_read_i[level], walk1_addr_i[level], walk1_node_i[level],
-                                    2 * level + 1))
-    `KT_ASSERT(t0_no_read, issue_i && !walk0_read_i[level] |-> ##(2*level) !node_read_i[level])
-    `KT_ASSERT(t1_no_read, issue_i && !walk1_read_i[level] |-> ##(2*level+1) !node_read_i[level])
+    property p_t1_read;
+      logic [NodeAddrW-1:0] expected_addr;
+      ka_node_t expected_node;
+      (issue_i && walk1_read_i[level], expected_addr = walk1_addr_i[level],
+       expected_node = walk1_node_i[level])
+      |-> ##T1Read (node_read_i[level] && node_addr_i[level] == expected_addr)
+          ##1 node_rdata_i[level] == expected_node;
+    endproperty
+
+    `KT_ASSERT(t0_read, p_t0_read)
+    `KT_ASSERT(t1_read, p_t1_read)
+    `KT_ASSERT(t0_no_read, issue_i && !walk0_read_i[level] |-> ##T0Read !node_read_i[level])
+    `KT_ASSERT(t1_no_read, issue_i && !walk1_read_i[level] |-> ##T1Read !node_read_i[level])
     `KT_ASSERT(read_for_lookup,
-               node_read_i[level] |-> $past(issue_i, 2 * level) || $past(issue_i, 2 * level + 1))
+               node_read_i[level] |-> $past(issue_i, T0Read) || $past(issue_i, T1Read))
   end
 
   for (genvar k = 0; k < Reads; k++) begin : g_rule
+    localparam int unsigned Read = RuleRead + k;
+
     property p_rule_read;
       logic [SlotW-1:0] expected_slot;
       ka_rule_t expected_row;
       (issue_i && rule_read_i[k], expected_slot = rule_slot_i[k], expected_row = rule_row_i[k])
-      |-> ##(RuleRead+k) (rules_read_i && rules_addr_i == expected_slot)
+      |-> ##Read (rules_read_i && rules_addr_i == expected_slot)
           ##1 rules_rdata_i == expected_row;
     endproperty
 
     `KT_ASSERT(rule_read, p_rule_read)
-    `KT_ASSERT(rule_no_read, issue_i && !rule_read_i[k] |-> ##(RuleRead+k) !rules_read_i)
+    `KT_ASSERT(rule_no_read, issue_i && !rule_read_i[k] |-> ##Read !rules_read_i)
   end
 
   `KT_ASSERT(rule_read_for_lookup, rules_read_i |-> $past(issue_i, RuleRead) ||
