@@ -312,8 +312,8 @@ they reach the completer, so an event is counted two cycles after it happens.
 The 64-bit words, the shared high-word latch and the counter writes are the
 completer's.
 
-Unit testbenches
-~~~~~~~~~~~~~~~~
+Key and register unit testbenches
+---------------------------------
 
 ``make test-acl-regs`` runs the register unit's bench in the simulator and
 ``make test-acl-regs-vl`` in Verilator. The bench plays the lookup side: it
@@ -329,7 +329,7 @@ reads and writes in cycles of increments, an access held in reset and one in
 the first cycle after it, a reset during a commit's wait with a row pending,
 and 1,500 random accesses. ``pready_o`` is checked in every access cycle
 against the wait rule. ``make test-acl-header`` compares the offsets, counter
-numbers and field positions of ``sw/kt_acl_regs.h`` with those of
+numbers, status bits and sizes of ``sw/kt_acl_regs.h`` with those of
 ``kt_acl_pkg``.
 
 ``make test-acl-key`` and ``make test-acl-key-vl`` run the key unit's bench.
