@@ -100,9 +100,11 @@ extern "C" const char *ka_key_frame_label(int index) { return specs.at(size_t(in
 
 extern "C" int ka_key_frame_port(int index) { return specs.at(size_t(index)).port & 3; }
 
-// The key and kind of a frame, the key as kt_full_key_t with chunk 0 on top
-extern "C" void ka_key_expect(int index, int tuser, int port_mode, svBitVecVal *key, int *kind) {
-  const ka::Key model = ka::frame_key(frames.at(size_t(index)), -1, uint8_t(tuser), port_mode != 0);
+// The key and kind of a frame, the key as kt_full_key_t with chunk 0 on top.
+// A keep fault ends the frame at the start of its beat (-1 for none).
+extern "C" void ka_key_expect(int index, int tuser, int port_mode, int keep_fault_beat, svBitVecVal *key,
+                              int *kind) {
+  const ka::Key model = ka::frame_key(frames.at(size_t(index)), keep_fault_beat, uint8_t(tuser), port_mode != 0);
   const auto chunks = model.chunks();
   for (unsigned word = 0; word < (ka::kChunks * 16 + 31) / 32; ++word) key[word] = 0;
   for (unsigned chunk = 0; chunk < ka::kChunks; ++chunk) {

@@ -10,7 +10,8 @@ module tb_acl_key;
   import "DPI-C" function int ka_key_frame_port(input int index);
   import "DPI-C" function string ka_key_frame_label(input int index);
   import "DPI-C" function void ka_key_expect(input int index, input int tuser, input int port_mode,
-                                             output bit [303:0] key, output int kind);
+                                             input int keep_fault_beat, output bit [303:0] key,
+                                             output int kind);
 
   localparam int BeatBytes = 32;
   localparam int AdmitLimit = 4;  // keys queued or being built
@@ -94,6 +95,9 @@ module tb_acl_key;
   int      admit_refusals = 0;
   bit      mid = 0;  // the source is inside a frame
   int      frame_now = 0;
+  int      fault_beat_now = -1;  // keep fault of the frame being sent, -1 for none
+  int      n_faults = 0;
+  bit      keep_faults = 0;
   int      frames_keyed = 0;
   int      kind_count[3] = '{0, 0, 0};
   longint  key_head_cycle[int];
@@ -136,7 +140,8 @@ module tb_acl_key;
                 "first beat accepted with %0d keys queued or being built", outstanding));
           e.frame = frame_now;
           e.first_cycle = cyc;
-          ka_key_expect(frame_now, int'(s_tuser), int'(port_mode), key_value, kind_value);
+          ka_key_expect(frame_now, int'(s_tuser), int'(port_mode), fault_beat_now, key_value,
+                        kind_value);
           e.key  = key_value;
           e.kind = kind_value;
           keys_out.push_back(e);
@@ -207,10 +212,27 @@ module tb_acl_key;
     end
   end
 
+  // Keep values that break the keep rule, on any beat and on a last beat
+  localparam logic [31:0] FaultKeep[6] = '{
+      32'h0000_FFFF,
+      32'h7FFF_FFFF,
+      32'h00FF_00FF,
+      32'hFFFF_FFFE,
+      32'h0000_0000,
+      32'h8000_0000
+  };
+
   task automatic send_frame(input int index, input bit random_mode);
     int len = ka_key_frame_len(index);
     int port = ka_key_frame_port(index);
     int beats = (len + BeatBytes - 1) / BeatBytes;
+    logic [31:0] fault_keep;
+    fault_beat_now = -1;
+    if (keep_faults && random_mode && $urandom_range(2) == 0) begin
+      fault_beat_now = $urandom_range(0, (beats < 6 ? beats : 6) - 1);
+      fault_keep = FaultKeep[(fault_beat_now == beats - 1) ? $urandom_range(2, 5) : $urandom_range(0, 5)];
+      n_faults++;
+    end
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < gap_percent) begin
         s_tvalid = 1'b0;
@@ -228,6 +250,7 @@ module tb_acl_key;
           s_tkeep[j] = 1'b1;
         end
       end
+      if (b == fault_beat_now) s_tkeep = fault_keep;
       // TUSER is held on every beat, random inside a frame but the first
       s_tuser  = (b == 0) ? 2'(port) : 2'($urandom);
       s_tlast  = (b == beats - 1);
@@ -288,6 +311,7 @@ module tb_acl_key;
     int deep_cycles;
     int small_cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    keep_faults = $test$plusargs("keep_faults");
     void'($urandom(seed));
     count = ka_key_make_frames(seed, RandomFrames);
     step(3);
@@ -336,8 +360,9 @@ module tb_acl_key;
     check(kind_count[0] > 0 && kind_count[1] > 0 && kind_count[2] > 0, $sformatf(
           "frames of every kind (%0d IP, %0d NON_IP, %0d UNPARSED)", kind_count[0], kind_count[1],
           kind_count[2]));
-    $display("acl_key: %0d passed, %0d failed, %0d frames (%0d IP, %0d NON_IP, %0d UNPARSED)",
-             n_pass, n_fail, count, kind_count[0], kind_count[1], kind_count[2]);
+    if (keep_faults) check(n_faults > 100, $sformatf("%0d frames with a keep fault", n_faults));
+    $display("acl_key: %0d passed, %0d failed, %0d frames (%0d IP, %0d NON_IP, %0d UNPARSED), %0d keep faults",
+             n_pass, n_fail, count, kind_count[0], kind_count[1], kind_count[2], n_faults);
     $display("acl_key: first beat to key at the FIFO head, deepest stack %0d cycles, 60-byte IPv4 TCP %0d",
              deep_cycles, small_cycles);
     if (n_fail != 0) $fatal(1, "ACL key unit test failed");

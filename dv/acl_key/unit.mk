@@ -26,3 +26,15 @@ $(BUILD)/acl_key-vl/Vtb_acl_key: $(ACL_KEY_SRCS) $(ACL_KEY_HEADERS)
 
 test-acl-key-vl: $(BUILD)/acl_key-vl/Vtb_acl_key
 	$< +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The same bench with keep faults on up to the sixth beat of one frame in three
+.PHONY: test-acl-key-keep test-acl-key-keep-vl
+UNIT_TESTS += test-acl-key-keep test-acl-key-keep-vl
+
+test-acl-key-keep:
+	mkdir -p $(BUILD)/acl_key_keep
+	cd $(BUILD)/acl_key_keep && $(SIM) -I$(ROOT)/rtl -I$(ROOT)/dv/model -I$(ROOT)/sw \
+	  $(ACL_KEY_SRCS) --top tb_acl_key --seed $(SEED) +seed=$(SEED) +keep_faults
+
+test-acl-key-keep-vl: $(BUILD)/acl_key-vl/Vtb_acl_key
+	$< +seed=$(SEED) +keep_faults +verilator+rand+reset+2 +verilator+seed+$(SEED)
