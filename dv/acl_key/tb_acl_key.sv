@@ -97,6 +97,10 @@ module tb_acl_key;
   int      frame_now = 0;
   int      fault_beat_now = -1;  // keep fault of the frame being sent, -1 for none
   int      n_faults = 0;
+  int      n_first = 0;  // first beats accepted
+  int      n_lost = 0;  // frames accepted and dropped by a reset
+  int      n_resets = 0;
+  bit      abort_frame = 0;  // a reset ends the frame being sent
   bit      keep_faults = 0;
   int      frames_keyed = 0;
   int      kind_count[3] = '{0, 0, 0};
@@ -121,7 +125,19 @@ module tb_acl_key;
   // Every edge: inputs were set 1 ns after the previous edge, so what the
   // edge samples is what is visible here
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      // Nothing is taken or offered in reset, and what was in flight is lost.
+      // The first edge of the run is skipped, because reset starts low there
+      // without an edge of its own.
+      if (cyc > 0) begin
+        check(s_tready === 1'b0 && m_tvalid === 1'b0 && key_valid === 1'b0, "quiet in reset");
+      end
+      n_lost += outstanding;
+      outstanding = 0;
+      beats_out.delete();
+      keys_out.delete();
+      mid = 0;
+    end else begin
       check(in_stall === (s_tvalid && !s_tready), "in_stall_o");
 
       // Input side, with the admission rule at every first beat
@@ -147,6 +163,7 @@ module tb_acl_key;
           keys_out.push_back(e);
           first_beat_cycle[frame_now] = cyc;
           outstanding++;
+          n_first++;
           if (outstanding > max_outstanding) max_outstanding = outstanding;
         end
       end else if (s_tvalid && !mid && outstanding >= AdmitLimit) begin
@@ -261,9 +278,13 @@ module tb_acl_key;
         taken = (s_tready === 1'b1) && rst_n;
         @(posedge clk);
         #1;
-        if (taken) break;
+        if (taken || abort_frame) break;
       end
       s_tvalid = 1'b0;
+      if (abort_frame) begin
+        abort_frame = 0;
+        return;
+      end
     end
   endtask
 
@@ -353,16 +374,47 @@ module tb_acl_key;
     sink_percent = 100;
     drain();
 
-    check(frames_keyed == count, $sformatf("%0d keys for %0d frames", frames_keyed, count));
+    // Resets in mid-traffic, each with a frame offered from its first cycle
+    // after the reset
+    for (int r = 0; r < 6; r++) begin
+      fork
+        begin
+          for (int i = 2; i < 60; i++) begin
+            gap_percent = 5;
+            sink_percent = 60;
+            pop_percent = (r % 2) ? 5 : 60;
+            send_frame(i, 1);
+          end
+        end
+        begin
+          step($urandom_range(30, 400));
+          rst_n = 1'b0;
+          abort_frame = 1;
+          n_resets++;
+          step($urandom_range(1, 4));
+          rst_n = 1'b1;
+        end
+      join
+      pop_percent = 100;
+      sink_percent = 100;
+      drain();
+    end
+
+    check(frames_keyed + n_lost == n_first, $sformatf(
+          "%0d keys and %0d lost to resets for %0d frames accepted", frames_keyed, n_lost, n_first));
+    check(n_first >= count + 6 * 58 - n_resets, $sformatf("%0d frames accepted", n_first));
     check(max_outstanding == AdmitLimit && admit_refusals > 0,
           $sformatf("admission limit reached (%0d outstanding, %0d refused cycles)",
                     max_outstanding, admit_refusals));
     check(kind_count[0] > 0 && kind_count[1] > 0 && kind_count[2] > 0, $sformatf(
           "frames of every kind (%0d IP, %0d NON_IP, %0d UNPARSED)", kind_count[0], kind_count[1],
           kind_count[2]));
+    check(n_resets == 6 && n_lost > 0, $sformatf("%0d resets dropped %0d frames in flight", n_resets,
+                                                 n_lost));
     if (keep_faults) check(n_faults > 100, $sformatf("%0d frames with a keep fault", n_faults));
     $display("acl_key: %0d passed, %0d failed, %0d frames (%0d IP, %0d NON_IP, %0d UNPARSED), %0d keep faults",
              n_pass, n_fail, count, kind_count[0], kind_count[1], kind_count[2], n_faults);
+    $display("acl_key: %0d resets in traffic dropped %0d frames", n_resets, n_lost);
     $display("acl_key: first beat to key at the FIFO head, deepest stack %0d cycles, 60-byte IPv4 TCP %0d",
              deep_cycles, small_cycles);
     if (n_fail != 0) $fatal(1, "ACL key unit test failed");
