@@ -341,7 +341,11 @@ toggles the port mode inside frames, and in one phase pops keys rarely, so
 admission reaches its limit. It checks every ``m_pkt`` beat against the
 accepted beat, one key per frame in order, the admission limit at every first
 beat, that no beat inside a frame waits while the sink is ready, and
-``in_stall_o``.
+``in_stall_o``. It ends with six resets in mid-traffic, each followed by a
+frame offered from the first cycle after the reset, and checks that nothing
+is taken or offered in reset. ``make test-acl-key-keep`` and
+``make test-acl-key-keep-vl`` run the same bench with a keep fault on one of
+the first six beats of about a third of the frames.
 
 Results with seed 1, the same in both simulators:
 
@@ -351,9 +355,17 @@ Check                                              Expected          Result
 register unit checks                               all pass          all but 4 pass
 key unit frames, keys equal to the model's         846               846
 admission limit reached under a slow consumer      4 keys            4 keys
+key unit resets in traffic                         6, none failing   6, none failing
+key unit frames with keep faults, keys equal       all               all but 25
+                                                                     (Verilator) and
+                                                                     16 (simulator)
 =================================================  ================  =================
 
 The four register unit failures are in the last test, which writes a single
 counter word. The specification says that such a write sets those 32 bits of
 the count. The completer instead loads the shared latch on a high-word write
-and stores the latch above a low-word write.
+and stores the latch above a low-word write. Every key unit failure with
+keep faults is a frame that the parser keys as UNPARSED, where the
+specification's rule (the frame ends at the start of the faulty beat) gives an
+IP key, mostly with the L4 state unknown because the fault falls after the
+addresses.
