@@ -356,9 +356,9 @@ register unit checks                               all pass          all but 4 p
 key unit frames, keys equal to the model's         846               846
 admission limit reached under a slow consumer      4 keys            4 keys
 key unit resets in traffic                         6, none failing   6, none failing
-key unit frames with keep faults, keys equal       all               all but 25
-                                                                     (Verilator) and
-                                                                     16 (simulator)
+key unit frames with keep faults, keys equal       all               all but 33 of 412
+                                                                     (Verilator), 22 of
+                                                                     397 (simulator)
 =================================================  ================  =================
 
 The four register unit failures are in the last test, which writes a single
