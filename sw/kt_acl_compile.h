@@ -58,6 +58,10 @@ bool covers(const Shape &shape, const Region &region);
 std::vector<uint32_t> candidates(const std::vector<Shape> &shapes, const std::vector<uint32_t> &order,
                                  const Region &region);
 
+// The region narrowed to the version, L4 state and protocol that all of `rules` share.
+// Keys outside it match none of them, so no cut needs to separate them.
+Region focus(const std::vector<Shape> &shapes, const std::vector<uint32_t> &rules, const Region &region);
+
 // DECISION TREES
 // Nodes form a DAG only through the driver's path copies. A node's level is
 // its distance from the root.
@@ -77,8 +81,8 @@ struct BuildOptions {
   unsigned quota = 3;
   double weight = 2.0;  // rows a cut may spend per rule left in oversized children
   unsigned width_cap = kWidthMax;
-  unsigned tries = 4;          // cuts tried at a node from level 2 down
-  unsigned long retries = 20000;  // in the whole tree
+  unsigned tries = 3;          // cuts tried at a node from level 2 down
+  unsigned long retries = 2000;  // in the whole tree
 };
 
 // Builds the subtree of a node at `level` (0 for a root) that holds `rules`

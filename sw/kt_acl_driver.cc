@@ -66,18 +66,9 @@ bool KtAclDriver::settle(KtAclResult &result)
   const uint8_t generation = uint8_t(KA_FIELD_GET(status, KA_STATUS_GENERATION));
   const bool lost = committed_ && (!(status & KA_STATUS_PROGRAMMED) || generation != generation_);
   if (lost) {
+    // the change's own commit writes the whole program
     forget_hardware();
-    Program again = live_;
-    for (Row &root : again.roots) root = copy_row(root);
-    hold_list(again.list);
     result.recovered = true;
-    result = commit(again, result);
-    // the program retired by this commit holds the same rows as the live one
-    if (retiring_) {
-      release_program(*retiring_);
-      retiring_.reset();
-    }
-    return result.ok;
   }
 
   unsigned polls = 0;
@@ -121,7 +112,34 @@ KtAclResult KtAclDriver::recover()
 {
   KtAclResult result;
   result.ok = settle(result);
+  if (result.ok && fresh_ && committed_) return recommit(result);
   result.usage = usage();
+  return result;
+}
+
+// The live program committed again in full, after a reset
+KtAclResult KtAclDriver::recommit(KtAclResult result)
+{
+  Program again = live_;
+  for (Row &root : again.roots) root = copy_row(root);
+  hold_list(again.list);
+  result = commit(again, result);
+  // the program retired by this commit holds the same rows as the live one
+  if (retiring_) {
+    release_program(*retiring_);
+    retiring_.reset();
+  }
+  return result;
+}
+
+// A refused change after a reset still leaves the live program committed
+KtAclResult KtAclDriver::settled(KtAclResult result)
+{
+  if (result.ok || !fresh_ || !committed_) return result;
+  const KtAclResult again = recommit(KtAclResult{});
+  result.recovered = true;
+  result.node_rows += again.node_rows;
+  result.rule_rows += again.rule_rows;
   return result;
 }
 
@@ -138,6 +156,11 @@ bool KtAclDriver::reclaim(unsigned polls)
 // PUBLIC CHANGES
 KtAclResult KtAclDriver::load(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
 {
+  return settled(load_change(rules, defaults));
+}
+
+KtAclResult KtAclDriver::load_change(const std::vector<KtAclRule> &rules, const KtAclDefaults &defaults)
+{
   KtAclResult result;
   if (!settle(result)) return result;
   return full_rebuild(rules, defaults, true);
@@ -145,12 +168,22 @@ KtAclResult KtAclDriver::load(const std::vector<KtAclRule> &rules, const KtAclDe
 
 KtAclResult KtAclDriver::rebuild()
 {
+  return settled(rebuild_change());
+}
+
+KtAclResult KtAclDriver::rebuild_change()
+{
   KtAclResult result;
   if (!settle(result)) return result;
   return full_rebuild(rules_, defaults_, false);
 }
 
 KtAclResult KtAclDriver::set_defaults(const KtAclDefaults &defaults)
+{
+  return settled(set_defaults_change(defaults));
+}
+
+KtAclResult KtAclDriver::set_defaults_change(const KtAclDefaults &defaults)
 {
   KtAclResult result;
   if (!settle(result)) return result;
@@ -162,6 +195,11 @@ KtAclResult KtAclDriver::set_defaults(const KtAclDefaults &defaults)
 }
 
 KtAclResult KtAclDriver::insert(size_t position, const KtAclRule &rule)
+{
+  return settled(insert_change(position, rule));
+}
+
+KtAclResult KtAclDriver::insert_change(size_t position, const KtAclRule &rule)
 {
   KtAclResult result;
   if (!settle(result)) return result;
@@ -213,6 +251,11 @@ KtAclResult KtAclDriver::insert(size_t position, const KtAclRule &rule)
 }
 
 KtAclResult KtAclDriver::erase(size_t position)
+{
+  return settled(erase_change(position));
+}
+
+KtAclResult KtAclDriver::erase_change(size_t position)
 {
   KtAclResult result;
   if (!settle(result)) return result;
@@ -471,7 +514,6 @@ void KtAclDriver::release_row(const Row &row)
   if (--block.refs) return;
   const std::vector<Row> rows = std::move(block.rows);
   levels_[block.level - 1].release(block.base, block.width);
-  block.in_use = false;
   block.rows.clear();
   free_blocks_.push_back(row.block);
   for (const Row &child : rows) release_row(child);
@@ -549,7 +591,6 @@ int KtAclDriver::new_block(unsigned level, unsigned width, std::string &reason)
   block.base = base;
   block.width = width;
   block.rows.assign(1u << width, Row{});
-  block.in_use = true;
   return number;
 }
 
@@ -576,6 +617,9 @@ KtAclResult KtAclDriver::commit(Program &staged, KtAclResult result)
     write_program(staged, result);
     const uint32_t before = bus_.read32(KA_REG_STATUS);
     if (bus_.read32(KA_REG_QUOTA) == quota) {
+      std::vector<KtAclRule> list;
+      for (int entry : staged.list) list.push_back(entries_[entry].rule);
+      bus_.committing(list, staged.defaults);
       if (bus_.write32(KA_REG_COMMIT, KA_COMMIT_GO)) throw std::runtime_error("COMMIT refused");
       const uint32_t after = bus_.read32(KA_REG_STATUS);
       const uint8_t expected = uint8_t(KA_FIELD_GET(before, KA_STATUS_GENERATION) + 1);
@@ -715,6 +759,13 @@ std::array<unsigned, kLevels + 1> KtAclDriver::rows_held() const
   std::array<unsigned, kLevels + 1> rows{};
   for (unsigned level = 1; level <= kLevels; ++level) rows[level] = levels_[level - 1].used();
   return rows;
+}
+
+std::array<int, kLevels + 1> KtAclDriver::largest_free() const
+{
+  std::array<int, kLevels + 1> orders{};
+  for (unsigned level = 1; level <= kLevels; ++level) orders[level] = levels_[level - 1].largest_free();
+  return orders;
 }
 
 kt_acl::Usage KtAclDriver::usage() const

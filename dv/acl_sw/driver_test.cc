@@ -33,8 +33,15 @@ ka::Key random_key(Rng &rng)
   key.kind = ka::FrameKind::ip;
   key.ipv6 = rng() & 1;
   key.port = uint8_t(rng() & 3);
-  key.l4 = ka::L4State(rng() % 3);
   key.proto = uint8_t(rng() % 4 == 0 ? rng() : (rng() & 1 ? 6 : 17));
+
+  // only TCP and UDP can be present, and an IPv6 extension header left as
+  // the protocol means the chain ran past the walk
+  const bool extension = key.ipv6 && (key.proto == 0 || key.proto == 43 || key.proto == 44 || key.proto == 60);
+  if (key.proto == 6 || key.proto == 17)
+    key.l4 = ka::L4State(rng() % 3);
+  else
+    key.l4 = extension ? ka::L4State::unknown : ka::L4State::absent;
   key.saddr = key.ipv6 ? ka::Address(rng(), rng()) : ka::Address::ipv4(uint32_t(rng()));
   key.daddr = key.ipv6 ? ka::Address(rng(), rng()) : ka::Address::ipv4(uint32_t(rng()));
   if (key.l4 == ka::L4State::present) {
@@ -172,12 +179,16 @@ void test_update_sequence(uint64_t seed)
     expect(refused == 0, label + ": " + std::to_string(refused) + " updates refused");
     expect_no_leak(driver, label + " before the rebuild");
     const auto before = driver.rows_held();
+    const auto largest = driver.largest_free();
 
     result = driver.rebuild();
     expect(result.ok, label + ": full rebuild after the sequence (" + result.reason + ")");
     std::printf("  %s: %u inserts, %u erases, %u by rebuild; held before the rebuild", label.c_str(), inserts, erases,
                 rebuilds);
     for (unsigned level = 1; level <= kt_acl::kLevels; ++level) std::printf(" %u", before[level]);
+    std::printf(", largest free block");
+    for (unsigned level = 1; level <= kt_acl::kLevels; ++level)
+      std::printf(" %u", largest[level] < 0 ? 0u : 1u << largest[level]);
     std::printf("; rebuild %s, %s\n", result.ok ? "fits" : "refused", usage_text(result.usage).c_str());
     const std::vector<ka::Key> keys = keys_for(driver.rules(), rng, 4000, 1000);
     check_lookups(fake, driver, keys, label + " after the rebuild");
@@ -202,35 +213,41 @@ void test_reclaim_order(uint64_t seed)
   }
 
   // OLD_LIVE held for many reads: the driver polls and never writes early
-  for (unsigned hold : {0u, 1u, 5u, 40u}) {
-    const std::string label = "reclaim, OLD_LIVE up to " + std::to_string(hold) + " reads";
-    FakeAcl fake(seed + hold);
-    fake.set_old_live_reads(hold);
-    KtAclDriver driver(fake);
-    Rng rng(seed + hold);
-    const ka::RuleList pool = ka::gen::generate(ka::gen::Kind::firewall_like, 200, seed + 3);
-    KtAclResult result = driver.load(ka::RuleList(pool.begin(), pool.begin() + 60));
-    expect(result.ok, label + ": load");
-    for (unsigned step = 0; step < 150 && result.ok; ++step) {
-      if (step % 3 == 2) {
-        result = driver.erase(size_t(rng() % driver.rules().size()));
-      } else if (step % 25 == 24) {
-        result = driver.set_defaults({uint8_t(step), 1, 2});
-      } else {
-        ka::Rule rule = pool[rng() % pool.size()];
-        rule.rule_id = uint16_t(2000 + step);
-        result = driver.insert(size_t(rng() % (driver.rules().size() + 1)), rule);
+  for (ka::gen::Kind kind : {ka::gen::Kind::acl_like, ka::gen::Kind::firewall_like}) {
+    for (unsigned hold : {0u, 1u, 5u, 40u}) {
+      const std::string label =
+          std::string("reclaim ") + ka::gen::kind_name(kind) + ", OLD_LIVE up to " + std::to_string(hold) + " reads";
+      FakeAcl fake(seed + hold);
+      fake.set_old_live_reads(hold);
+      KtAclDriver driver(fake);
+      Rng rng(seed + hold);
+      const ka::RuleList pool = ka::gen::generate(kind, 200, seed + 3);
+      KtAclResult result = driver.load(ka::RuleList(pool.begin(), pool.begin() + 60));
+      expect(result.ok, label + ": load (" + result.reason + ")");
+      if (!result.ok) continue;
+      unsigned refused = 0;
+      for (unsigned step = 0; step < 150; ++step) {
+        if (step % 3 == 2) {
+          result = driver.erase(size_t(rng() % driver.rules().size()));
+        } else if (step % 25 == 24) {
+          result = driver.set_defaults({uint8_t(step), 1, 2});
+        } else {
+          ka::Rule rule = pool[rng() % pool.size()];
+          rule.rule_id = uint16_t(2000 + step);
+          result = driver.insert(size_t(rng() % (driver.rules().size() + 1)), rule);
+        }
+        if (!result.ok && refused++ < 3) expect(false, label + ": step " + std::to_string(step) + " (" + result.reason + ")");
       }
-      expect(result.ok, label + ": step " + std::to_string(step) + " (" + result.reason + ")");
+      expect(refused == 0, label + ": " + std::to_string(refused) + " of 150 changes refused");
+      expect(fake.miss_action() == driver.defaults().miss, label + ": MISS action not committed");
+      check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), label);
+      expect_clean(fake, label);
+      expect_no_leak(driver, label);
+      if (hold) expect(fake.old_live_seen() > 0, label + ": OLD_LIVE never read set, the case is not covered");
+      std::printf("  %s: %u refused, %llu commits, %llu STATUS reads, OLD_LIVE read set %llu times\n", label.c_str(),
+                  refused, (unsigned long long)fake.commits(), (unsigned long long)fake.status_reads(),
+                  (unsigned long long)fake.old_live_seen());
     }
-    expect(fake.miss_action() == driver.defaults().miss, label + ": MISS action not committed");
-    check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), label);
-    expect_clean(fake, label);
-    expect_no_leak(driver, label);
-    if (hold) expect(fake.old_live_seen() > 0, label + ": OLD_LIVE never read set, the case is not covered");
-    std::printf("  %s: %llu commits, %llu STATUS reads, OLD_LIVE read set %llu times\n", label.c_str(),
-                (unsigned long long)fake.commits(), (unsigned long long)fake.status_reads(),
-                (unsigned long long)fake.old_live_seen());
   }
 }
 
@@ -250,6 +267,27 @@ void test_recovery(uint64_t seed)
   expect(result.ok && result.recovered, "recovery: reset at rest not recovered");
   expect(fake.miss_action() == 9, "recovery: defaults not committed again");
   check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery at rest");
+
+  // reset at rest, seen by the next change, whose commit writes everything
+  fake.reset();
+  ka::Rule first = pool[150];
+  first.rule_id = 2999;
+  result = driver.insert(0, first);
+  expect(result.ok && result.recovered, "recovery: insert after a reset did not recover");
+  check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery by an insert");
+
+  // reset at rest, then a change that is refused: the live program is committed again
+  fake.reset();
+  ka::RuleList too_many;
+  for (unsigned i = 0; i < kt_acl::kSlots + 10; ++i) {
+    ka::Rule rule;
+    rule.set_destination_ipv4(0xC0000000u + i * 13, 32);
+    rule.rule_id = uint16_t(i + 1);
+    too_many.push_back(rule);
+  }
+  result = driver.load(too_many);
+  expect(!result.ok && result.recovered, "recovery: a refused load after a reset did not commit the live program");
+  check_lookups(fake, driver, keys_for(driver.rules(), rng, 1500, 500), "recovery by a refused load");
 
   // reset in the middle of an update, at every stage of the write sequence
   unsigned recovered = 0;
@@ -309,6 +347,7 @@ void test_no_fit(uint64_t seed)
 
 int main(int argc, char **argv)
 {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const uint64_t seed = argc > 1 ? std::strtoull(argv[1], nullptr, 0) : 1;
   const std::vector<std::pair<const char *, std::function<void(uint64_t)>>> tests = {
       {"kinds", test_kinds},
