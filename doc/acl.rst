@@ -100,9 +100,19 @@ versions whatever the configuration of the other blocks. The only mode is
 ``CTRL.PORT_MODE``, sampled at the frame's first beat. The ingress port is
 ``s_pkt_tuser_i`` of the first beat in 4x25G mode and zero in 1x100G mode.
 
-The frame kind and the key are decided when the key is pushed, from the beats
-seen until then. Frame bytes travel in beats as in Receive stream, and VLAN tags and
-EtherTypes are read as in Headers.
+The frame kind and the key are decided at the beat that closes the key, from
+the beats up to it. Frame bytes travel in beats as in Receive stream, and VLAN
+tags and EtherTypes are read as in Headers.
+
+* A frame that is not IP by its first beat closes the key there. This is a
+  NON_IP frame, or an UNPARSED one by its tags, by a frame end before its
+  EtherType, or by its IP version or IHL.
+* Any other frame closes the key at the beat that holds the last byte the key
+  reads, but never before beat 1, or at its last beat if that comes first.
+  The key reads the IP addresses, the four port bytes when the L4 state is
+  present, and for each extension header walked its Next Header and Hdr Ext
+  Len bytes (bytes 0 and 1), or bytes 0 to 3 of a fragment header. A header
+  that starts after 56 bytes of extension headers is not read.
 
 ==========  =====================================================================
 Kind        Condition
@@ -110,13 +120,15 @@ Kind        Condition
 NON_IP      the EtherType after at most two VLAN tags (TPID 0x8100 or 0x88A8) is
             neither 0x0800 nor 0x86DD
 UNPARSED    three or more VLAN tags, an IPv4 header with version not 4 or IHL
-            below 5, an IPv6 header with version not 6, or a frame that ends
-            before its EtherType or before the end of both IP addresses
+            below 5, an IPv6 header with version not 6, a frame that ends
+            before its EtherType or before the end of both IP addresses, or a
+            keep fault on any beat up to the beat that closes the key
 IP          any other frame, which is keyed and looked up
 ==========  =====================================================================
 
-A keep fault on a beat at or before the key push is taken as the end of the
-frame at the start of that beat, and a later keep fault is ignored. NON_IP and
+A keep fault on a later beat is ignored, and the frame keeps its kind and key.
+An early keep fault makes even an IP frame UNPARSED, so a malformed frame takes
+the UNPARSED action instead of a key built from a cut-off header. NON_IP and
 UNPARSED frames are not looked up. Their key holds the ingress port, and every
 other key field is zero.
 
@@ -384,29 +396,36 @@ Staging registers, program shadows and CTRL read back the value last written.
 The node and rule memories and the committed program cannot be read, apart
 from STATUS.GENERATION.
 
-Counters are 64 bits wide and wrap. A read of a counter's low word returns
-bits 31:0 and copies bits 63:32 into a holding register shared by all
-counters, and a read of any counter's high word returns the holding register.
-Software therefore reads the low word and then the high word of one counter,
-with no other counter read between them, and gets a consistent value. A write
-of a low or high word sets those 32 bits of the counter. A counter counts an
-event at most four cycles after it happens, and a read returns the count
-before any increment in the same cycle.
+Counters are 64 bits wide and wrap. Their words are read and written through
+the ACL's own high-word latch by the rules of Counters in the interface
+specification, so software reads a count low word first and presets or clears
+it high word first.
 
-=============  ==================================================================
-Counter        Event
-=============  ==================================================================
-VERDICTS       a verdict sent on ``m_avd``
-HITS           a verdict sent with hit set
-MISSES         a verdict sent of a frame of kind IP without hit
-NON_IP         a verdict sent with NON_IP set
-UNPARSED       a verdict sent with UNPARSED set
-NODE_ERRORS    a verdict sent with the error flag set
-IN_STALLS      a cycle with ``s_pkt_tvalid_i`` high and ``s_pkt_tready_o`` low,
-               once the internal reset is released
-FORCED_SLOTS   an issue slot left empty for a waiting rule row
-COMMITS        a commit taking effect
-=============  ==================================================================
+Each event has a clock edge E, given in the table, and its increment lands at
+edge E + 1. The increment that lands at the edge ending a low-word write's
+access phase is the one that the write loses. A counter word never waits, so
+an event at the edge that ends the write's setup phase is lost, and an event
+at the edge that ends its access phase is added to the written word. A read
+returns the events up to the edge that starts its setup phase.
+
+=============  ==========================================  ======================
+Counter        Event                                       Edge E
+=============  ==========================================  ======================
+VERDICTS       a verdict sent on ``m_avd``                 the ``m_avd`` transfer
+HITS           a verdict sent with hit set                 the ``m_avd`` transfer
+MISSES         a verdict sent of a frame of kind IP        the ``m_avd`` transfer
+               without hit
+NON_IP         a verdict sent with NON_IP set              the ``m_avd`` transfer
+UNPARSED       a verdict sent with UNPARSED set            the ``m_avd`` transfer
+NODE_ERRORS    a verdict sent with the error flag set      the ``m_avd`` transfer
+IN_STALLS      a cycle with ``s_pkt_tvalid_i`` high and    the end of that cycle
+               ``s_pkt_tready_o`` low, once the internal
+               reset is released
+FORCED_SLOTS   an issue slot left empty for a waiting      the end of the slot's
+               rule row                                    first cycle
+COMMITS        a commit taking effect                      the end of the COMMIT
+                                                           access phase
+=============  ==========================================  ======================
 
 Row writes
 ----------
@@ -523,9 +542,15 @@ refused last word with its pending register full           PSLVERR at once, no w
 commit between a root's low and high words                 the commit takes the root shadow
                                                            completed last, and the low word
                                                            stays staged
-counter read and increment in the same cycle               the read returns the old count
-counter write and increment in the same cycle              the written value is kept and the
-                                                           increment is lost
+counter words and increments                               as in Requests that meet of the
+                                                           interface specification, with the
+                                                           ACL's own latch
+low-word write and an event at the edge that ends its      the event is lost
+setup phase
+low-word write and an event at the edge that ends its      the event is added to the written
+access phase                                               word
+counter read and an event at the edge that ends its        the read returns the count without
+setup phase                                                the event
 APB access in the first cycle after reset                  held with ``pready_o`` low until
                                                            the internal reset is released,
                                                            then served with reset values
