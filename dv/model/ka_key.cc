@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "ka_model.h"
@@ -123,24 +124,24 @@ std::string Key::text() const {
   return buffer;
 }
 
-size_t received_bytes(size_t frame_bytes, int keep_fault_beat) {
-  if (keep_fault_beat < 0) return frame_bytes;
-  return std::min(frame_bytes, size_t(keep_fault_beat) * kBeatBytes);
-}
+namespace {
 
-Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tuser, bool port_mode) {
-  const size_t received = received_bytes(frame.size(), keep_fault_beat);
-  const uint8_t port = port_mode ? uint8_t(tuser & 3) : 0;
+// Key of a whole frame, and the beat that closes it. A frame that is not IP
+// by its first beat closes there, and an IP frame at the beat of the last byte
+// its key reads (never before beat 1) or at its last beat.
+Key whole_frame_key(const std::vector<uint8_t> &frame, uint8_t port, size_t &close) {
+  const size_t last_beat = frame.empty() ? 0 : (frame.size() - 1) / kBeatBytes;
+  close = 0;
 
   // ETHERNET AND VLAN
   size_t offset = 12;
-  if (received < offset + 2) return unparsed(port);
+  if (frame.size() < offset + 2) return unparsed(port);
   uint16_t type = be16(frame, offset);
   unsigned tags = 0;
   while (type == 0x8100 || type == 0x88A8) {
     if (++tags > kVlanLimit) return unparsed(port);
     offset += 4;
-    if (received < offset + 2) return unparsed(port);
+    if (frame.size() < offset + 2) return unparsed(port);
     type = be16(frame, offset);
   }
   const size_t ip = offset + 2;
@@ -151,16 +152,25 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
     return key;
   }
 
+  // The version and IHL byte is in the first beat
+  const unsigned version = frame.size() > ip ? frame[ip] >> 4 : 0;
+  const unsigned ihl = frame.size() > ip ? frame[ip] & 0xF : 0;
+  if (frame.size() > ip && (type == 0x0800 ? (version != 4 || ihl < 5) : version != 6)) return unparsed(port);
+
+  size_t last_read = ip + (type == 0x0800 ? 20 : 40) - 1;
+  const auto close_at = [&](size_t byte) {
+    last_read = std::max(last_read, byte);
+    close = std::min(last_beat, std::max<size_t>(1, last_read / kBeatBytes));
+  };
+  close_at(last_read);
+
   Key key;
   key.kind = FrameKind::ip;
   key.port = port;
 
   // IPV4
   if (type == 0x0800) {
-    if (received < ip + 20) return unparsed(port);
-    const unsigned version = frame[ip] >> 4;
-    const unsigned ihl = frame[ip] & 0xF;
-    if (version != 4 || ihl < 5) return unparsed(port);
+    if (frame.size() < ip + 20) return unparsed(port);
     key.proto = frame[ip + 9];
     key.saddr = Address::ipv4(be32(frame, ip + 12));
     key.daddr = Address::ipv4(be32(frame, ip + 16));
@@ -168,12 +178,13 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
       key.l4 = L4State::absent;
       return key;
     }
-    key_ports(key, frame, received, ip + 4 * ihl);
+    if (is_l4(key.proto)) close_at(ip + 4 * ihl + 3);
+    key_ports(key, frame, frame.size(), ip + 4 * ihl);
     return key;
   }
 
   // IPV6 AND ITS EXTENSION HEADERS
-  if (received < ip + 40 || (frame[ip] >> 4) != 6) return unparsed(port);
+  if (frame.size() < ip + 40) return unparsed(port);
   key.ipv6 = true;
   key.saddr = Address::from_bytes(&frame[ip + 8]);
   key.daddr = Address::from_bytes(&frame[ip + 24]);
@@ -183,7 +194,8 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
     key.proto = next;
     const size_t header = ip + 40 + walked;
     if (!is_extension(next)) {
-      key_ports(key, frame, received, header);
+      if (is_l4(next)) close_at(header + 3);
+      key_ports(key, frame, frame.size(), header);
       return key;
     }
 
@@ -192,7 +204,12 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
     // and 3. One that starts at byte 56, or is cut before those bytes, is not.
     const bool fragment = next == 44;
     const size_t needed = fragment ? 4 : 2;
-    if (walked >= kExtLimit || received < header + needed) {
+    if (walked >= kExtLimit) {
+      key.l4 = L4State::unknown;
+      return key;
+    }
+    close_at(header + needed - 1);
+    if (frame.size() < header + needed) {
       key.l4 = L4State::unknown;
       return key;
     }
@@ -212,6 +229,24 @@ Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tu
     next = frame[header];
     walked += length;
   }
+}
+
+}  // namespace
+
+size_t close_beat(const std::vector<uint8_t> &frame) {
+  size_t close = 0;
+  whole_frame_key(frame, 0, close);
+  return close;
+}
+
+// A keep fault up to the close beat makes the frame UNPARSED, and a later one
+// changes nothing
+Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tuser, bool port_mode) {
+  const uint8_t port = port_mode ? uint8_t(tuser & 3) : 0;
+  size_t close = 0;
+  const Key key = whole_frame_key(frame, port, close);
+  if (keep_fault_beat >= 0 && size_t(keep_fault_beat) <= close) return unparsed(port);
+  return key;
 }
 
 }  // namespace ka

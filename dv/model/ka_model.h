@@ -63,11 +63,11 @@ struct Key {
   bool operator==(const Key &other) const { return chunks() == other.chunks() && kind == other.kind; }
 };
 
-// Bytes of a frame that count as received: all of them, or those before the
-// first beat with a keep fault (-1 for none)
-size_t received_bytes(size_t frame_bytes, int keep_fault_beat);
+// Beat at which the key of a frame closes
+size_t close_beat(const std::vector<uint8_t> &frame);
 
-// Key of a frame from its bytes. port_mode selects the 4x25G port numbering.
+// Key of a frame from its bytes, with the first beat that has a keep fault (-1
+// for none). port_mode selects the 4x25G port numbering.
 Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tuser, bool port_mode);
 
 // RULES

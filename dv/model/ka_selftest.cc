@@ -404,13 +404,20 @@ void test_keys() {
   want[0] = 0x0006;
   expect_chunks(frame_key(cut, -1, 0, true), want, "cut right after the ports");
 
-  // A keep fault ends the frame at the start of its beat
+  // A keep fault up to the close beat makes the frame UNPARSED
   const auto long_tcp = hex(kMacs + "0800" + kIpv4Tcp + kTcpPorts + std::string(80, 'a'));
-  expect_equal(received_bytes(long_tcp.size(), 1), 32, "fault on beat 1 leaves 32 bytes");
+  expect_equal(close_beat(long_tcp), 1, "IPv4 TCP closes with its ports in beat 1");
+  expect_equal(unsigned(frame_key(long_tcp, 0, 0, true).kind), unsigned(FrameKind::unparsed), "fault on beat 0");
   expect_equal(unsigned(frame_key(long_tcp, 1, 0, true).kind), unsigned(FrameKind::unparsed),
-               "fault on beat 1, before the addresses");
-  expect_equal(unsigned(frame_key(long_tcp, 2, 0, true).l4), unsigned(L4State::present),
-               "fault on beat 2, after the ports");
+               "fault on beat 1, the close beat");
+  expect_chunks(frame_key(long_tcp, 2, 0, true), frame_key(long_tcp, -1, 0, true).chunks(),
+                "fault on beat 2, after the close beat");
+  expect_equal(close_beat(arp), 0, "a non-IP frame closes at its first beat");
+  expect_equal(unsigned(frame_key(arp, 0, 0, true).kind), unsigned(FrameKind::unparsed), "non-IP, fault on beat 0");
+  expect_equal(unsigned(frame_key(arp, 1, 0, true).kind), unsigned(FrameKind::non_ip), "non-IP, fault on beat 1");
+  expect_equal(close_beat(icmp), 1, "IPv4 ICMP closes at beat 1");
+  expect_equal(close_beat(ihl4), 0, "an IHL below 5 closes at the first beat");
+  expect_equal(unsigned(frame_key(ihl4, 1, 0, true).kind), unsigned(FrameKind::unparsed), "IHL 4, fault on beat 1");
 
   // IPv6 with 8 bytes of hop-by-hop, then TCP to port 22
   const auto ipv6_hbh = padded(hex(kMacs + "86dd" + ipv6_header("00", 28) + options8("06") + kTcpPorts));
@@ -434,6 +441,11 @@ void test_keys() {
   chain += options8("06");
   const auto at_limit = padded(hex(kMacs + "86dd" + ipv6_header("3c", 76) + chain + kTcpPorts));
   expect_chunks(frame_key(at_limit, -1, 0, true), ipv6_want, "56 bytes of extension headers, then TCP");
+  expect_equal(close_beat(at_limit), 3, "ports after 56 bytes of extension headers close at beat 3");
+  expect_equal(unsigned(frame_key(at_limit, 3, 0, true).kind), unsigned(FrameKind::unparsed),
+               "fault on the close beat 3");
+  if (at_limit.size() > 4 * 32)
+    expect_chunks(frame_key(at_limit, 4, 0, true), ipv6_want, "fault on beat 4, after the close beat");
   // Eight of them: still an extension after 56 bytes, unknown with next header 60
   chain.clear();
   for (int i = 0; i < 7; ++i) chain += options8("3c");
