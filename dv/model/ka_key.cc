@@ -126,11 +126,14 @@ std::string Key::text() const {
 
 namespace {
 
+size_t last_beat_of(const std::vector<uint8_t> &frame) {
+  return frame.empty() ? 0 : (frame.size() - 1) / kBeatBytes;
+}
+
 // Key of a whole frame, and the beat that closes it. A frame that is not IP
 // by its first beat closes there, and an IP frame at the beat of the last byte
 // its key reads (never before beat 1) or at its last beat.
-Key whole_frame_key(const std::vector<uint8_t> &frame, uint8_t port, size_t &close) {
-  const size_t last_beat = frame.empty() ? 0 : (frame.size() - 1) / kBeatBytes;
+Key whole_frame_key(const std::vector<uint8_t> &frame, uint8_t port, size_t last_beat, size_t &close) {
   close = 0;
 
   // ETHERNET AND VLAN
@@ -235,16 +238,18 @@ Key whole_frame_key(const std::vector<uint8_t> &frame, uint8_t port, size_t &clo
 
 size_t close_beat(const std::vector<uint8_t> &frame) {
   size_t close = 0;
-  whole_frame_key(frame, 0, close);
+  whole_frame_key(frame, 0, last_beat_of(frame), close);
   return close;
 }
 
 // A keep fault up to the close beat makes the frame UNPARSED, and a later one
-// changes nothing
+// changes nothing. A faulty last beat may add no byte to the frame, and is
+// still its last beat.
 Key frame_key(const std::vector<uint8_t> &frame, int keep_fault_beat, uint8_t tuser, bool port_mode) {
   const uint8_t port = port_mode ? uint8_t(tuser & 3) : 0;
+  const size_t last_beat = std::max(last_beat_of(frame), size_t(std::max(keep_fault_beat, 0)));
   size_t close = 0;
-  const Key key = whole_frame_key(frame, port, close);
+  const Key key = whole_frame_key(frame, port, last_beat, close);
   if (keep_fault_beat >= 0 && size_t(keep_fault_beat) <= close) return unparsed(port);
   return key;
 }
