@@ -42,8 +42,8 @@ module tb_acl_regs;
 
   localparam int NodeLandMax = 3;  // cycles from pending to memory
   localparam int RuleLandMax = 216;
-  localparam int CntLatencyMax = 5;  // counted at most four cycles after the event's cycle
-  localparam int Hist = 8;
+  localparam int CntSettle = 3;  // cycles after the last event until every count is in
+  localparam int Hist = 4;
   localparam int SlotCycles = 3;
 
   function automatic logic [11:0] word_addr(input int w);
@@ -161,13 +161,12 @@ module tb_acl_regs;
   int          n_node_writes = 0;
   int          n_rule_writes = 0;
 
-  // Counters, one model per counting latency as in the policer's bench
-  logic [63:0] m_cnt     [1:CntLatencyMax] [NumCnt];
-  logic [31:0] m_latch   [1:CntLatencyMax];
+  // Counters and the shared latch
+  logic [63:0] m_cnt     [NumCnt];
+  logic [31:0] m_latch;
   logic [63:0] m_amount  [NumCnt] [Hist];
   bit          pend_latch;
-  logic [31:0] pend_latch_value[1:CntLatencyMax];
-  bit          lat_ok    [1:CntLatencyMax];
+  logic [31:0] pend_latch_value;
   longint      cyc = 0;
 
   int          n_pass = 0;
@@ -200,10 +199,10 @@ module tb_acl_regs;
     m_node_pend.delete();
     m_rule_pend.delete();
     for (int c = 0; c < NumCnt; c++) begin
-      for (int d = 1; d <= CntLatencyMax; d++) m_cnt[d][c] = '0;
+      m_cnt[c] = '0;
       for (int h = 0; h < Hist; h++) m_amount[c][h] = '0;
     end
-    for (int d = 1; d <= CntLatencyMax; d++) m_latch[d] = '0;
+    m_latch    = '0;
     pend_wr    = 1'b0;
     pend_latch = 1'b0;
   endfunction
@@ -269,15 +268,14 @@ module tb_acl_regs;
     return row;
   endfunction
 
-  // Accepted writes, applied at the edge that ends the access. A counter word
-  // sets those 32 bits of the count.
+  // Accepted writes, applied at the edge that ends the access. A counter's
+  // high word loads the latch, and its low word sets the count to the latch
+  // above the written word, after that edge's increment, which is lost.
   function automatic void model_write(input logic [11:0] a, input logic [31:0] d);
     node_wr_t node;
     rule_wr_t rule;
-    for (int l = 1; l <= CntLatencyMax; l++) begin
-      if (is_cnt_high(a)) m_cnt[l][cnt_of(a)][63:32] = d;
-      else if (is_cnt(a)) m_cnt[l][cnt_of(a)][31:0] = d;
-    end
+    if (is_cnt_high(a)) m_latch = d;
+    else if (is_cnt(a)) m_cnt[cnt_of(a)] = {m_latch, d};
     case (a)
       CTRL:            m_ctrl = d & 32'h1;
       QUOTA:           m_quota = d & 32'hF;
@@ -333,11 +331,10 @@ module tb_acl_regs;
     if (!rst_n) begin
       model_reset();
     end else begin
+      // An event's increment lands one edge after the edge that ends its cycle
       for (int c = 0; c < NumCnt; c++) begin
+        m_cnt[c] = m_cnt[c] + m_amount[c][(cyc+Hist-1)%Hist];
         m_amount[c][cyc%Hist] = evt_amount(c, evt, in_stall);
-        for (int d = 1; d <= CntLatencyMax; d++) begin
-          m_cnt[d][c] = m_cnt[d][c] + m_amount[c][(cyc+1-d)%Hist];
-        end
       end
       if (node_wr_done) begin
         check(m_node_pend.size() == 1, "node row written with none pending");
@@ -360,7 +357,7 @@ module tb_acl_regs;
         pend_wr = 1'b0;
       end
       if (pend_latch) begin
-        for (int d = 1; d <= CntLatencyMax; d++) m_latch[d] = pend_latch_value[d];
+        m_latch    = pend_latch_value;
         pend_latch = 1'b0;
       end
     end
@@ -369,22 +366,14 @@ module tb_acl_regs;
 
   function automatic void check_counter(input logic [11:0] a, input logic [31:0] value);
     int c = cnt_of(a);
-    bit any = 0;
     logic [31:0] expect_value;
-    for (int d = 1; d <= CntLatencyMax; d++) begin
-      expect_value = is_cnt_high(a) ? m_latch[d] : m_cnt[d][c][31:0];
-      if (expect_value !== value) lat_ok[d] = 0;
-      if (expect_value === value) any = 1;
-      pend_latch_value[d] = m_cnt[d][c][63:32];
+    expect_value = is_cnt_high(a) ? m_latch : m_cnt[c][31:0];
+    if (!is_cnt_high(a)) begin
+      pend_latch       = 1'b1;
+      pend_latch_value = m_cnt[c][63:32];
     end
-    if (!is_cnt_high(a)) pend_latch = 1'b1;
-    check(any, $sformatf("counter word 0x%03h read 0x%08h, model 0x%016h 0x%016h 0x%016h", a, value,
-                         m_cnt[1][c], m_cnt[2][c], m_cnt[CntLatencyMax][c]));
-  endfunction
-
-  function automatic int fitted_latency();
-    for (int d = 1; d <= CntLatencyMax; d++) if (lat_ok[d]) return d;
-    return CntLatencyMax;
+    check(expect_value === value, $sformatf("counter word 0x%03h read 0x%08h, model 0x%08h (count 0x%016h)", a,
+                                            value, expect_value, m_cnt[c]));
   endfunction
 
   function automatic logic [31:0] exp_status();
@@ -562,6 +551,23 @@ module tb_acl_regs;
     ka_evt_t e = '0;
     if ($urandom_range(99) < density) e = ka_evt_t'($urandom);
     return e;
+  endfunction
+
+  // The event input of counter c alone
+  function automatic void set_event(input int c);
+    evt = '0;
+    in_stall = 1'b0;
+    case (c)
+      VERDICTS: evt.verdict = 1'b1;
+      HITS: evt.hit = 1'b1;
+      MISSES: evt.miss = 1'b1;
+      NON_IP: evt.non_ip = 1'b1;
+      UNPARSED: evt.unparsed = 1'b1;
+      NODE_ERRORS: evt.node_error = 1'b1;
+      IN_STALLS: in_stall = 1'b1;
+      FORCED_SLOTS: evt.forced_slot = 1'b1;
+      default: evt.commit = 1'b1;
+    endcase
   endfunction
 
   task automatic write_node(input int level, input int index, input logic [38:0] row,
@@ -997,24 +1003,12 @@ module tb_acl_regs;
     // Each event bit on its own counter
     for (int c = 0; c < NumCnt; c++) begin
       for (int k = 0; k < 3 + c; k++) begin
-        evt = '0;
-        in_stall = 1'b0;
-        case (c)
-          VERDICTS: evt.verdict = 1'b1;
-          HITS: evt.hit = 1'b1;
-          MISSES: evt.miss = 1'b1;
-          NON_IP: evt.non_ip = 1'b1;
-          UNPARSED: evt.unparsed = 1'b1;
-          NODE_ERRORS: evt.node_error = 1'b1;
-          IN_STALLS: in_stall = 1'b1;
-          FORCED_SLOTS: evt.forced_slot = 1'b1;
-          default: evt.commit = 1'b1;
-        endcase
+        set_event(c);
         step();
       end
       evt = '0;
       in_stall = 1'b0;
-      step(CntLatencyMax + 1);
+      step(CntSettle);
     end
     for (int c = 0; c < NumCnt; c++) begin
       rd_is(cnt_low(c), 32'(3 + c));
@@ -1048,11 +1042,11 @@ module tb_acl_regs;
         end
       end
     join
-    step(CntLatencyMax + 1);
+    step(CntSettle);
     for (int c = 0; c < NumCnt; c++) begin
       rd(cnt_low(c), v);
       rd(cnt_high(c), v);
-      check(m_cnt[fitted_latency()][c][63:32] == 32'h0 || m_cnt[fitted_latency()][c][63:32] == 32'hFFFF_FFFF,
+      check(m_cnt[c][63:32] == 32'h0 || m_cnt[c][63:32] == 32'hFFFF_FFFF,
             "preset counters near the wrap");
     end
     // A carry across bit 31 between the two reads of one count
@@ -1064,7 +1058,7 @@ module tb_acl_regs;
     step(30);
     evt = '0;
     rd_is(cnt_high(HITS), 32'h0000_0007);
-    step(CntLatencyMax + 1);
+    step(CntSettle);
     rd_is(cnt_high(HITS), 32'h0000_0007);
     rd(cnt_low(HITS), v);
     rd_is(cnt_high(HITS), 32'h0000_0008);
@@ -1089,28 +1083,78 @@ module tb_acl_regs;
         end
       end
     join
-    step(CntLatencyMax + 1);
+    step(CntSettle);
     for (int c = 0; c < NumCnt; c++) begin
       rd(cnt_low(c), v);
       rd(cnt_high(c), v);
     end
   endtask
 
-  // A single word written sets only those 32 bits, and leaves the holding
-  // register alone
+  // Single counter words through the shared latch
   task automatic test_counter_single_words();
     logic [31:0] v;
+    logic [31:0] high;
     $display("single counter words");
+    wr_is(cnt_high(VERDICTS), 32'h0000_0077, 1'b0);
+    wr_is(cnt_low(VERDICTS), 32'h0000_0010, 1'b0);
+    rd_is(cnt_low(VERDICTS), 32'h0000_0010);
+    rd_is(cnt_high(VERDICTS), 32'h0000_0077);
+
+    // A low word alone takes the latch as its high word
     wr_is(cnt_high(MISSES), 32'h0000_0005, 1'b0);
     wr_is(cnt_low(MISSES), 32'h0000_0009, 1'b0);
-    rd(cnt_low(VERDICTS), v);  // the holding register takes another count's high word
+    rd(cnt_low(VERDICTS), v);
     wr_is(cnt_low(MISSES), 32'h0000_0001, 1'b0);
     rd_is(cnt_low(MISSES), 32'h0000_0001);
-    rd_is(cnt_high(MISSES), 32'h0000_0005);
+    rd_is(cnt_high(MISSES), 32'h0000_0077);
+
+    // A high word alone changes no count, and any high word reads the latch
     rd(cnt_low(NON_IP), v);
+    rd(cnt_high(NON_IP), high);
     wr_is(cnt_high(NON_IP), 32'h0000_0033, 1'b0);
+    rd_is(cnt_high(COMMITS), 32'h0000_0033);
     rd_is(cnt_low(NON_IP), v);
-    rd_is(cnt_high(NON_IP), 32'h0000_0033);
+    rd_is(cnt_high(NON_IP), high);
+
+    // A read between the two writes of a preset
+    wr_is(cnt_high(HITS), 32'h0000_0044, 1'b0);
+    rd(cnt_low(VERDICTS), v);
+    wr_is(cnt_low(HITS), 32'h0000_0002, 1'b0);
+    rd_is(cnt_low(HITS), 32'h0000_0002);
+    rd_is(cnt_high(HITS), 32'h0000_0077);
+  endtask
+
+  // An event in the setup cycle of a low-word write lands at the edge that
+  // ends the access and is lost, and one in the access cycle is counted. A
+  // read returns the count before an event of its setup cycle.
+  task automatic test_counter_edges();
+    $display("counter writes and reads at the edges of increments");
+    for (int c = 0; c < NumCnt; c++) begin
+      wr_is(cnt_high(c), 32'h0, 1'b0);
+      fork
+        wr_is(cnt_low(c), 32'h0000_0100, 1'b0);
+        begin
+          set_event(c);
+          step(3);
+          evt = '0;
+          in_stall = 1'b0;
+        end
+      join
+      step(CntSettle);
+      rd_is(cnt_low(c), 32'h0000_0102);
+      fork
+        rd_is(cnt_low(c), 32'h0000_0102);
+        begin
+          set_event(c);
+          step();
+          evt = '0;
+          in_stall = 1'b0;
+        end
+      join
+      step(CntSettle);
+      rd_is(cnt_low(c), 32'h0000_0103);
+      rd_is(cnt_high(c), 32'h0);
+    end
   endtask
 
   // An access that starts in reset is held, and one in the first cycle after
@@ -1254,7 +1298,6 @@ module tb_acl_regs;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    for (int d = 1; d <= CntLatencyMax; d++) lat_ok[d] = 1;
     model_reset();
     // An access in the first cycle after the first reset
     paddr   = ID;
@@ -1281,13 +1324,8 @@ module tb_acl_regs;
     test_random(1500);
     test_reset_in_update();
     step(5);
-    begin
-      bit one;
-      one = 0;
-      for (int d = 1; d <= CntLatencyMax; d++) one |= lat_ok[d];
-      check(one, "every counter read of the run fits one fixed latency");
-    end
     test_counter_single_words();
+    test_counter_edges();
     $display("acl_regs: %0d passed, %0d failed, %0d commits, %0d node rows, %0d rule rows, longest wait %0d",
              n_pass, n_fail, n_commits, n_node_writes, n_rule_writes, hold_max_seen);
     if (n_fail != 0) $fatal(1, "ACL register unit test failed");
