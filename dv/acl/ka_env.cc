@@ -15,7 +15,7 @@ namespace ka_tb {
 namespace {
 
 constexpr unsigned kResetRelease = 2;  // cycles from rst_ni high to the internal reset's release
-constexpr unsigned kSettleCycles = 8;  // counters count within four cycles
+constexpr unsigned kSettleCycles = 8;  // longer than any counter's delay
 constexpr uint64_t kApbTimeout = 4000;
 
 unsigned kept_lanes(uint32_t keep) {
@@ -463,19 +463,18 @@ std::array<uint64_t, KA_COUNTERS> Env::counter_events() const {
   return events;
 }
 
-// A read in cycle c returns every event up to c - 5 and none after c - 1,
-// because a counter counts within four cycles and a read returns the count
-// before the increments of its own cycle
+// An event counts one edge after its own, and a read returns the count before
+// the edge that ends its access phase. A read whose access phase is cycle c
+// therefore returns the events up to the end of cycle c - 2.
 void Env::check_counter_read(uint16_t addr, uint32_t value) {
   if (addr < KA_REG_COUNTER_LO(0) || addr >= KA_REG_COUNTER_LO(KA_COUNTERS) || (addr & 7) != 0) return;
   const unsigned index = (addr - KA_REG_COUNTER_LO(0)) / 8;
-  if (index == KA_CNT_FORCED_SLOTS || counters_written_ || count_history_.size() < 5) return;
-  const uint64_t lower = count_history_[count_history_.size() - 5][index];
-  const uint64_t upper = count_history_.back()[index];
+  if (index == KA_CNT_FORCED_SLOTS || counters_written_ || count_history_.size() < 2) return;
+  const uint64_t want = count_history_[count_history_.size() - 2][index];
   ++bounded_reads_;
-  if (uint32_t(value - uint32_t(lower)) > upper - lower)
-    error("counter %u read %u, outside the events %llu to %llu of the last cycles", index, value,
-          (unsigned long long)lower, (unsigned long long)upper);
+  if (value != uint32_t(want))
+    error("counter %u read %u, the events up to two cycles before give %llu", index, value,
+          (unsigned long long)want);
 }
 
 void Env::finish() {

@@ -202,7 +202,7 @@ KA_TEST(registers, acl_counters) {
   full_flow(env);
   env.check_counters();
 
-  // A write sets 32 bits; reading the low word latches the high word
+  // Presets high word first, and a low-word read loads the shared latch
   for (unsigned n = 0; n < KA_COUNTERS; ++n) {
     if (n == KA_CNT_IN_STALLS) continue;
     env.expect(!env.write(uint16_t(KA_REG_COUNTER_HI(n)), 0x00000001u + n), "counter %u high write", n);
@@ -218,6 +218,17 @@ KA_TEST(registers, acl_counters) {
   run(env, small_frames(rng, 32));
   const uint64_t verdicts = env.read_counter(KA_CNT_VERDICTS);
   env.expect(verdicts == (uint64_t(2) << 32) + 0x10, "VERDICTS 0x%llx after the carry", (unsigned long long)verdicts);
+
+  // A high word alone changes no count, and a low word alone takes the latch
+  env.expect(!env.write(uint16_t(KA_REG_COUNTER_HI(KA_CNT_NON_IP)), 0x55u), "NON_IP high write");
+  const uint64_t non_ip = env.read_counter(KA_CNT_NON_IP);
+  env.expect(non_ip >> 32 == 0x00000001u + KA_CNT_NON_IP, "NON_IP 0x%llx after a high-word write alone",
+             (unsigned long long)non_ip);
+  const uint64_t hits = env.read_counter(KA_CNT_HITS);
+  env.expect(!env.write(uint16_t(KA_REG_COUNTER_LO(KA_CNT_MISSES)), 0x7u), "MISSES low write");
+  const uint64_t misses = env.read_counter(KA_CNT_MISSES);
+  env.expect(misses == ((hits >> 32 << 32) | 0x7u), "MISSES 0x%llx after a low-word write alone, HITS 0x%llx",
+             (unsigned long long)misses, (unsigned long long)hits);
 }
 
 // BEFORE THE FIRST COMMIT

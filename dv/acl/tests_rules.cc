@@ -341,7 +341,7 @@ KA_TEST(rules, acl_illegal_nodes) {
 
 namespace ka_tb {
 
-// KEEP FAULTS: a fault at or before the key push ends the frame at its beat
+// KEEP FAULTS: a fault up to the close beat makes the frame UNPARSED, a later one is ignored
 KA_TEST(rules, acl_keep_faults) {
   std::mt19937_64 &rng = env.rng();
   std::vector<Frame> frames;
