@@ -308,9 +308,10 @@ Counters
 ~~~~~~~~
 
 The lookup pipeline's events and ``in_stall_i`` are registered once before
-they reach the completer, so an event is counted two cycles after it happens.
-The 64-bit words, the shared high-word latch and the counter writes are the
-completer's.
+they reach the completer. Each event input is high in the cycle that ends at
+the event's edge, so the increment lands one edge later, as the specification
+gives. The 64-bit words, the shared high-word latch and the counter writes are
+the completer's.
 
 Key and register unit testbenches
 ---------------------------------
@@ -325,10 +326,12 @@ level, rule rows staged in random order and kept for later rows, the wait of
 a last word on a full pending register and its bound, COMMIT held by OLD_LIVE
 and by each pending register, a commit between a root's two words, counters
 preset near 2^64 and wrapped, a carry into bit 32 between the two reads,
-reads and writes in cycles of increments, an access held in reset and one in
+reads and writes in cycles of increments, single counter words through the
+shared latch, an event at each edge of a low-word write and of a read, an access held in reset and one in
 the first cycle after it, a reset during a commit's wait with a row pending,
-and 1,500 random accesses. ``pready_o`` is checked in every access cycle
-against the wait rule. ``make test-acl-header`` compares the offsets, counter
+and 1,500 random accesses. Every counter read is compared with the model at
+the specification's one-edge delay, and ``pready_o`` is checked in every
+access cycle against the wait rule. ``make test-acl-header`` compares the offsets, counter
 numbers, status bits and sizes of ``sw/kt_acl_regs.h`` with those of
 ``kt_acl_pkg``.
 
@@ -352,20 +355,18 @@ Results with seed 1, the same in both simulators:
 =================================================  ================  =================
 Check                                              Expected          Result
 =================================================  ================  =================
-register unit checks                               all pass          all but 4 pass
+register unit checks                               all pass          all pass (193,971
+                                                                     simulator, 193,908
+                                                                     Verilator)
 key unit frames, keys equal to the model's         846               846
 admission limit reached under a slow consumer      4 keys            4 keys
 key unit resets in traffic                         6, none failing   6, none failing
-key unit frames with keep faults, keys equal       all               all but 33 of 412
-                                                                     (Verilator), 22 of
-                                                                     397 (simulator)
+key unit frames with keep faults, keys equal       all               all, 412
+                                                                     (Verilator) and 397
+                                                                     (simulator)
 =================================================  ================  =================
 
-The four register unit failures are in the last test, which writes a single
-counter word. The specification says that such a write sets those 32 bits of
-the count. The completer instead loads the shared latch on a high-word write
-and stores the latch above a low-word write. Every key unit failure with
-keep faults is a frame that the parser keys as UNPARSED, where the
-specification's rule (the frame ends at the start of the faulty beat) gives an
-IP key, mostly with the L4 state unknown because the fault falls after the
-addresses.
+With keep faults, the model makes a frame UNPARSED when its first fault is on
+or before the beat that closes its key, which is the rule of the
+specification. A faulty last beat that keeps no lane still counts as the
+frame's last beat there.

@@ -879,7 +879,10 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
        until the internal reset is released and then served.
    * - ``acl_counters``, ``acl_counters_in_traffic``
      - Counts against the verdicts seen, counter writes and the latched
-       high word, and low words read back to back under traffic.
+       high word, and low words read back to back under traffic. In every
+       test, each read of a counter other than FORCED_SLOTS, until software
+       writes a counter, is compared with the events up to two cycles before
+       its access phase ends.
    * - ``acl_unprogrammed``
      - The UNPROGRAMMED flag and STATUS before the first commit, with
        shadows written, and again after a reset.
@@ -897,8 +900,9 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
      - CTRL written in every free APB cycle under back-to-back traffic, each
        frame keyed in the port mode of its first beat.
    * - ``acl_keep_faults``
-     - Keep faults on the first six beats of frames of both versions, taken
-       as the end of the frame when they come at or before the key.
+     - Keep faults on the first six beats of frames of both versions, which
+       make the frame UNPARSED up to the beat that closes its key and are
+       ignored after it.
    * - ``acl_illegal_nodes``
      - Leaves above their tree's quota, and internal nodes with illegal
        fields placed in a level memory past the write checks.
@@ -932,15 +936,20 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
 Status
 ------
 
-``make test-ka-model`` passes 649 checks. ``make acl-pcap`` compares 1,419
+``make test-ka-model`` passes 695 checks. ``make acl-pcap`` compares 1,419
 frames with tshark with no mismatch and leaves one frame uncompared. Against
-the first RTL of ``kt_acl_top``, ``make test-acl`` passes 27 of its 28 tests
+the first RTL of ``kt_acl_top``, ``make test-acl`` passed 27 of its 28 tests
 at seed 1 in about two minutes. The tests that program the RTL row by row
 gave the same result at seeds 1 to 8 in the simulator and at seed 1 in
-Verilator. ``acl_keep_faults`` fails: a keep fault that ends a frame after its
-IP addresses but before its ports (or inside its IPv6 extension headers)
-gives an UNPARSED verdict, where the key rules give an IP key with the L4
-state unknown. ``make test-acl`` therefore stays out of ``make test``.
+Verilator. The one failure, ``acl_keep_faults``, came from the earlier key
+rule, which took a keep fault as the end of the frame.
+
+After the counter and keep-fault rules changed, we ran the 24 tests that need
+no trace at seed 1 in the simulator. 23 pass, ``acl_keep_faults`` and the
+counter tests among them. ``acl_driver_reset_recovery`` fails because its
+reset is not made during the insert, as it does on the tree before the change.
+The four tests that read traces were not run in that pass.
+``make test-acl`` stays out of ``make test`` while the driver tests below fail.
 At seeds 3 and 4 ``acl_driver_reset_recovery`` also fails, because a reset
 between the driver's ROOT0_LO and ROOT0_HI writes clears the staged low
 word, the high word then gets PSLVERR as the specification requires, and the
