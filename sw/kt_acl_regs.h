@@ -26,7 +26,7 @@
 #define KA_RULE_WORDS          14u
 #define KA_MAP_END             0x148u
 
-/* Counters, 64 bits, low word first: reading it latches the high word */
+/* Counters, 64 bits, through one shared latch: read low word first, write high word first */
 #define KA_REG_COUNTER_LO(n) (0x100u + 8u * (n))
 #define KA_REG_COUNTER_HI(n) (0x104u + 8u * (n))
 #define KA_CNT_VERDICTS      0u
