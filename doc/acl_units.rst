@@ -308,12 +308,13 @@ Counters
 ~~~~~~~~
 
 The lookup pipeline's events and ``in_stall_i`` are registered once before
-they reach the completer, so an event is counted two cycles after it happens.
-The 64-bit words, the shared high-word latch and the counter writes are the
-completer's.
+they reach the completer. Each event input is high in the cycle that ends at
+the event's edge, so the increment lands one edge later, as the specification
+gives. The 64-bit words, the shared high-word latch and the counter writes are
+the completer's.
 
-Unit testbenches
-~~~~~~~~~~~~~~~~
+Key and register unit testbenches
+---------------------------------
 
 ``make test-acl-regs`` runs the register unit's bench in the simulator and
 ``make test-acl-regs-vl`` in Verilator. The bench plays the lookup side: it
@@ -325,11 +326,13 @@ level, rule rows staged in random order and kept for later rows, the wait of
 a last word on a full pending register and its bound, COMMIT held by OLD_LIVE
 and by each pending register, a commit between a root's two words, counters
 preset near 2^64 and wrapped, a carry into bit 32 between the two reads,
-reads and writes in cycles of increments, an access held in reset and one in
+reads and writes in cycles of increments, single counter words through the
+shared latch, an event at each edge of a low-word write and of a read, an access held in reset and one in
 the first cycle after it, a reset during a commit's wait with a row pending,
-and 1,500 random accesses. ``pready_o`` is checked in every access cycle
-against the wait rule. ``make test-acl-header`` compares the offsets, counter
-numbers and field positions of ``sw/kt_acl_regs.h`` with those of
+and 1,500 random accesses. Every counter read is compared with the model at
+the specification's one-edge delay, and ``pready_o`` is checked in every
+access cycle against the wait rule. ``make test-acl-header`` compares the offsets, counter
+numbers, status bits and sizes of ``sw/kt_acl_regs.h`` with those of
 ``kt_acl_pkg``.
 
 ``make test-acl-key`` and ``make test-acl-key-vl`` run the key unit's bench.
@@ -341,19 +344,29 @@ toggles the port mode inside frames, and in one phase pops keys rarely, so
 admission reaches its limit. It checks every ``m_pkt`` beat against the
 accepted beat, one key per frame in order, the admission limit at every first
 beat, that no beat inside a frame waits while the sink is ready, and
-``in_stall_o``.
+``in_stall_o``. It ends with six resets in mid-traffic, each followed by a
+frame offered from the first cycle after the reset, and checks that nothing
+is taken or offered in reset. ``make test-acl-key-keep`` and
+``make test-acl-key-keep-vl`` run the same bench with a keep fault on one of
+the first six beats of about a third of the frames.
 
 Results with seed 1, the same in both simulators:
 
 =================================================  ================  =================
 Check                                              Expected          Result
 =================================================  ================  =================
-register unit checks                               all pass          all but 4 pass
+register unit checks                               all pass          all pass (193,971
+                                                                     simulator, 193,908
+                                                                     Verilator)
 key unit frames, keys equal to the model's         846               846
 admission limit reached under a slow consumer      4 keys            4 keys
+key unit resets in traffic                         6, none failing   6, none failing
+key unit frames with keep faults, keys equal       all               all, 412
+                                                                     (Verilator) and 397
+                                                                     (simulator)
 =================================================  ================  =================
 
-The four register unit failures are in the last test, which writes a single
-counter word. The specification says that such a write sets those 32 bits of
-the count. The completer instead loads the shared latch on a high-word write
-and stores the latch above a low-word write.
+With keep faults, the model makes a frame UNPARSED when its first fault is on
+or before the beat that closes its key, which is the rule of the
+specification. A faulty last beat that keeps no lane still counts as the
+frame's last beat there.

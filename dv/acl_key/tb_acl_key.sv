@@ -10,7 +10,8 @@ module tb_acl_key;
   import "DPI-C" function int ka_key_frame_port(input int index);
   import "DPI-C" function string ka_key_frame_label(input int index);
   import "DPI-C" function void ka_key_expect(input int index, input int tuser, input int port_mode,
-                                             output bit [303:0] key, output int kind);
+                                             input int keep_fault_beat, output bit [303:0] key,
+                                             output int kind);
 
   localparam int BeatBytes = 32;
   localparam int AdmitLimit = 4;  // keys queued or being built
@@ -94,6 +95,13 @@ module tb_acl_key;
   int      admit_refusals = 0;
   bit      mid = 0;  // the source is inside a frame
   int      frame_now = 0;
+  int      fault_beat_now = -1;  // keep fault of the frame being sent, -1 for none
+  int      n_faults = 0;
+  int      n_first = 0;  // first beats accepted
+  int      n_lost = 0;  // frames accepted and dropped by a reset
+  int      n_resets = 0;
+  bit      abort_frame = 0;  // a reset ends the frame being sent
+  bit      keep_faults = 0;
   int      frames_keyed = 0;
   int      kind_count[3] = '{0, 0, 0};
   longint  key_head_cycle[int];
@@ -117,7 +125,19 @@ module tb_acl_key;
   // Every edge: inputs were set 1 ns after the previous edge, so what the
   // edge samples is what is visible here
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      // Nothing is taken or offered in reset, and what was in flight is lost.
+      // The first edge of the run is skipped, because reset starts low there
+      // without an edge of its own.
+      if (cyc > 0) begin
+        check(s_tready === 1'b0 && m_tvalid === 1'b0 && key_valid === 1'b0, "quiet in reset");
+      end
+      n_lost += outstanding;
+      outstanding = 0;
+      beats_out.delete();
+      keys_out.delete();
+      mid = 0;
+    end else begin
       check(in_stall === (s_tvalid && !s_tready), "in_stall_o");
 
       // Input side, with the admission rule at every first beat
@@ -136,12 +156,14 @@ module tb_acl_key;
                 "first beat accepted with %0d keys queued or being built", outstanding));
           e.frame = frame_now;
           e.first_cycle = cyc;
-          ka_key_expect(frame_now, int'(s_tuser), int'(port_mode), key_value, kind_value);
+          ka_key_expect(frame_now, int'(s_tuser), int'(port_mode), fault_beat_now, key_value,
+                        kind_value);
           e.key  = key_value;
           e.kind = kind_value;
           keys_out.push_back(e);
           first_beat_cycle[frame_now] = cyc;
           outstanding++;
+          n_first++;
           if (outstanding > max_outstanding) max_outstanding = outstanding;
         end
       end else if (s_tvalid && !mid && outstanding >= AdmitLimit) begin
@@ -207,10 +229,27 @@ module tb_acl_key;
     end
   end
 
+  // Keep values that break the keep rule, on any beat and on a last beat
+  localparam logic [31:0] FaultKeep[6] = '{
+      32'h0000_FFFF,
+      32'h7FFF_FFFF,
+      32'h00FF_00FF,
+      32'hFFFF_FFFE,
+      32'h0000_0000,
+      32'h8000_0000
+  };
+
   task automatic send_frame(input int index, input bit random_mode);
     int len = ka_key_frame_len(index);
     int port = ka_key_frame_port(index);
     int beats = (len + BeatBytes - 1) / BeatBytes;
+    logic [31:0] fault_keep;
+    fault_beat_now = -1;
+    if (keep_faults && random_mode && $urandom_range(2) == 0) begin
+      fault_beat_now = $urandom_range(0, (beats < 6 ? beats : 6) - 1);
+      fault_keep = FaultKeep[(fault_beat_now == beats - 1) ? $urandom_range(2, 5) : $urandom_range(0, 5)];
+      n_faults++;
+    end
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < gap_percent) begin
         s_tvalid = 1'b0;
@@ -228,6 +267,7 @@ module tb_acl_key;
           s_tkeep[j] = 1'b1;
         end
       end
+      if (b == fault_beat_now) s_tkeep = fault_keep;
       // TUSER is held on every beat, random inside a frame but the first
       s_tuser  = (b == 0) ? 2'(port) : 2'($urandom);
       s_tlast  = (b == beats - 1);
@@ -238,9 +278,13 @@ module tb_acl_key;
         taken = (s_tready === 1'b1) && rst_n;
         @(posedge clk);
         #1;
-        if (taken) break;
+        if (taken || abort_frame) break;
       end
       s_tvalid = 1'b0;
+      if (abort_frame) begin
+        abort_frame = 0;
+        return;
+      end
     end
   endtask
 
@@ -288,6 +332,7 @@ module tb_acl_key;
     int deep_cycles;
     int small_cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    keep_faults = $test$plusargs("keep_faults");
     void'($urandom(seed));
     count = ka_key_make_frames(seed, RandomFrames);
     step(3);
@@ -329,15 +374,47 @@ module tb_acl_key;
     sink_percent = 100;
     drain();
 
-    check(frames_keyed == count, $sformatf("%0d keys for %0d frames", frames_keyed, count));
+    // Resets in mid-traffic, each with a frame offered from its first cycle
+    // after the reset
+    for (int r = 0; r < 6; r++) begin
+      fork
+        begin
+          for (int i = 2; i < 60; i++) begin
+            gap_percent = 5;
+            sink_percent = 60;
+            pop_percent = (r % 2) ? 5 : 60;
+            send_frame(i, 1);
+          end
+        end
+        begin
+          step($urandom_range(30, 400));
+          rst_n = 1'b0;
+          abort_frame = 1;
+          n_resets++;
+          step($urandom_range(1, 4));
+          rst_n = 1'b1;
+        end
+      join
+      pop_percent = 100;
+      sink_percent = 100;
+      drain();
+    end
+
+    check(frames_keyed + n_lost == n_first, $sformatf(
+          "%0d keys and %0d lost to resets for %0d frames accepted", frames_keyed, n_lost, n_first));
+    check(n_first >= count + 6 * 58 - n_resets, $sformatf("%0d frames accepted", n_first));
     check(max_outstanding == AdmitLimit && admit_refusals > 0,
           $sformatf("admission limit reached (%0d outstanding, %0d refused cycles)",
                     max_outstanding, admit_refusals));
     check(kind_count[0] > 0 && kind_count[1] > 0 && kind_count[2] > 0, $sformatf(
           "frames of every kind (%0d IP, %0d NON_IP, %0d UNPARSED)", kind_count[0], kind_count[1],
           kind_count[2]));
-    $display("acl_key: %0d passed, %0d failed, %0d frames (%0d IP, %0d NON_IP, %0d UNPARSED)",
-             n_pass, n_fail, count, kind_count[0], kind_count[1], kind_count[2]);
+    check(n_resets == 6 && n_lost > 0, $sformatf("%0d resets dropped %0d frames in flight", n_resets,
+                                                 n_lost));
+    if (keep_faults) check(n_faults > 100, $sformatf("%0d frames with a keep fault", n_faults));
+    $display("acl_key: %0d passed, %0d failed, %0d frames (%0d IP, %0d NON_IP, %0d UNPARSED), %0d keep faults",
+             n_pass, n_fail, count, kind_count[0], kind_count[1], kind_count[2], n_faults);
+    $display("acl_key: %0d resets in traffic dropped %0d frames", n_resets, n_lost);
     $display("acl_key: first beat to key at the FIFO head, deepest stack %0d cycles, 60-byte IPv4 TCP %0d",
              deep_cycles, small_cycles);
     if (n_fail != 0) $fatal(1, "ACL key unit test failed");
