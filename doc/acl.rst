@@ -90,7 +90,7 @@ ACL holds no frame. Nothing is lost, duplicated or reordered by any pattern of
 ready signals.
 
 A consumer must never hold ``m_pkt`` waiting for the verdict of the frame it
-is receiving, because the key of a frame can need its seventh beat.
+is receiving, because the key of a frame can need its fourth beat.
 
 ACL key
 -------
@@ -620,10 +620,11 @@ total                                                            50
 ===============================================================  ========
 
 The deepest stack is two VLAN tags, IPv6, 56 bytes of extension headers and
-TCP with 40 bytes of options, whose key closes with the payload window on the
-seventh beat at the latest. The parser term allows for that beat and the
-parser's own pipeline. The admission limit of four keys bounds the queue
-term.
+TCP, whose ports end at frame byte 121, so its key closes on the fourth beat
+(beat 3). The parser pushes a key five cycles after the beat that closes it,
+so the push comes 8 cycles after the first beat with beats back to back, and
+the parser term holds two cycles of margin. The admission limit of four keys
+bounds the queue term.
 
 ACL scope
 ---------
