@@ -153,9 +153,11 @@ void Env::step(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; ++i) {
     if (cycle_ >= watchdog_) throw Abort{"watchdog expired at cycle " + std::to_string(cycle_)};
     drive();
+    if (drive_hook_) drive_hook_(*dut_);
     dut_->eval();
     if (!chained_ && rst_n_) check_ready_independent();
     sample();
+    if (sample_hook_) sample_hook_(*dut_);
     context_->timeInc(1);
     dut_->clk_i = 1;
     dut_->eval();

@@ -171,6 +171,14 @@ class Env : public harness::Log {
   const Figures &figures() const { return figures_; }
   void figure(const std::string &name, double value, const char *unit = "");
 
+  // PORTS OF A WIDER WRAPPER, driven after the harness's own inputs and
+  // sampled after its own checks, every cycle
+  using PortHook = std::function<void(Vkp_tb_chain &)>;
+  void set_port_hooks(const PortHook &drive, const PortHook &sample) {
+    drive_hook_ = drive;
+    sample_hook_ = sample;
+  }
+
   // RESULT
   kp::Engine &model() { return model_; }
   std::mt19937_64 &rng() { return rng_; }
@@ -283,6 +291,8 @@ class Env : public harness::Log {
   std::unique_ptr<ApbPort> top_apb_;
 
   Figures figures_;
+  PortHook drive_hook_;
+  PortHook sample_hook_;
 };
 
 // TEST REGISTRY
