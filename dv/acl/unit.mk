@@ -86,3 +86,38 @@ test-acl-vl: $(ACL_VL_BIN) $(ACL_PCAPS)/.done
 acl-targets: $(ACL_SIM_BIN) $(ACL_PCAPS)/.done
 	mkdir -p $(ACL_BUILD)/run-targets
 	$(ACL_SIM_BIN) $(ACL_RUN_FLAGS) --out-dir $(ACL_BUILD)/run-targets --figures targets
+
+# CHAIN: kt_top, kt_pol_top and kt_acl_top on one clock. The wrapper keeps
+# the engine wrapper's ports and class name, so the engine's harness drives
+# it unchanged and the ACL's ports are added from dv/acl/ka_chain.cc. This
+# file is read before the engine's, so its prerequisites name files directly.
+ACL_CHAIN_F := $(ACL_BUILD)/chain.f
+ACL_CHAIN_SOURCES = $(addprefix $(ACL_DIR)/,ka_chain.cc ka_chain_main.cc) \
+  $(addprefix $(ROOT)/dv/pol/,kp_env.cc kp_util.cc) \
+  $(ROOT)/dv/top/tb_pcap.cc $(ROOT)/dv/common/harness.cc $(KP_MODEL_SOURCES) $(KA_MODEL_SOURCES) \
+  $(ACL_DRIVER_SOURCES)
+ACL_CHAIN_DEPS := $(wildcard $(ACL_DIR)/ka_chain*.cc $(ACL_DIR)/ka_tb_chain.sv $(ROOT)/dv/pol/kp_env.* \
+  $(ROOT)/dv/pol/kp_util.* $(ROOT)/dv/pol/kp_tb_chain.sv $(ROOT)/dv/model/*.cc $(ROOT)/dv/model/*.h \
+  $(ROOT)/dv/common/harness.* $(ROOT)/dv/top/tb_pcap.* $(ROOT)/sw/kt_acl_*)
+ACL_CHAIN_VERILATE_FLAGS = --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique \
+  --top-module ka_tb_chain --prefix Vkp_tb_chain $(VLT_WAIVERS) -f $(ACL_CHAIN_F) -o tb_acl_chain \
+  -CFLAGS "-O2 -std=c++17 -I$(ROOT)/dv/pol -I$(ACL_DIR) -I$(ROOT)/dv/model -I$(ROOT)/dv/top -I$(ROOT)/sw" \
+  $(ACL_CHAIN_SOURCES)
+ACL_CHAIN_BIN := $(ACL_BUILD)/chain/tb_acl_chain
+
+.PHONY: test-acl-chain
+UNIT_TESTS += test-acl-chain
+
+$(ACL_CHAIN_F): $(TOP_F) $(ROOT)/rtl/kt_pol_top.f $(ACL_F) $(ACL_DIR)/unit.mk
+	mkdir -p $(@D)
+	cat $(TOP_F) $(ROOT)/rtl/kt_pol_top.f $(ACL_F) | awk '!seen[$$0]++' > $@
+	echo '$(ROOT)/dv/pol/kp_tb_chain.sv' >> $@
+	echo '$(ACL_DIR)/ka_tb_chain.sv' >> $@
+
+$(ACL_CHAIN_BIN): $(ACL_CHAIN_F) $(ACL_RTL) $(ACL_CHAIN_DEPS)
+	mkdir -p $(@D)
+	$(SIM_VERILATE) $(ACL_CHAIN_VERILATE_FLAGS) -Mdir $(@D)
+
+test-acl-chain: $(ACL_CHAIN_BIN) $(ACL_PCAPS)/.done
+	mkdir -p $(ACL_BUILD)/run-chain
+	$(ACL_CHAIN_BIN) --seed $(SEED) --jobs $(ACL_JOBS) --pcap-dir $(ACL_PCAPS) --out-dir $(ACL_BUILD)/run-chain all
