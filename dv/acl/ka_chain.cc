@@ -477,7 +477,7 @@ void chain(Env &env, bool backpressure) {
   unsigned updates = 0;
   uint16_t next_id = 6000;
   for (unsigned op = 0; op < 6; ++op) {
-    env.step(2000 + rng() % 3000);
+    env.step(800 + rng() % 1600);
     const size_t size = reference.program().rules.size();
     bool taken = false;
     if (op % 3 == 2 && size > 8) {
