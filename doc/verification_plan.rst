@@ -941,6 +941,46 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
        on the firewall set, and during row writes and commits. The deepest
        header stacks of both versions back to back, with forced write slots.
 
+Chain behind kt_top and the engine
+----------------------------------
+
+``make test-acl-chain`` runs ``kt_top``, ``kt_pol_top`` and ``kt_acl_top``
+in one wrapper (``dv/acl/ka_tb_chain.sv``) on one clock and reset. The
+engine takes ``m_pkt`` and ``m_vrd`` of ``kt_top`` as in the engine's chain,
+and the ACL takes the engine's ``m_pkt``. The wrapper keeps the port list of
+the engine's chain and is built under its class name, so the engine's
+harness drives both front blocks unchanged and checks every verdict of
+``kt_top`` and every extended verdict against ``kp_model``. The ACL's APB
+port, ``m_pkt`` and ``m_avd`` are added through a per-cycle hook
+(``dv/acl/ka_chain.cc``).
+
+* The ACL is programmed by the driver over APB, and the test keeps its own
+  copy of the list. Every ACL verdict is compared with the linear search of
+  the list committed at the frame's first beat, with the generation rules of
+  the ACL harness.
+* The ACL's ``m_pkt`` is compared beat by beat with the beats accepted at
+  the input of ``kt_top``.
+* Traffic is every frame of the ACL's scapy traces, the model's parser
+  cases, frames at the prefix edges and range ends of the list and random
+  frames of both IP versions, shuffled and sent at line rate.
+* Six driver inserts and deletes, each with its commit, are made while the
+  frames flow.
+* At the end the counters of both front blocks are checked by the engine's
+  harness, and the ACL's verdict, outcome and commit counters against the
+  verdicts seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``acl_chain``
+     - The chain with every output ready.
+   * - ``acl_chain_backpressure``
+     - The same with ``m_pvd``, the ACL's ``m_pkt`` and ``m_avd`` held at
+       random.
+
 Status
 ------
 
@@ -957,6 +997,13 @@ At seeds 2 to 4 ``acl_driver_reset_recovery`` also fails, because a reset
 between the driver's ROOT_LO and ROOT_HI writes clears the staged low word,
 the high word then gets PSLVERR as the specification requires, and the
 driver throws instead of recovering.
+
+``make test-acl-chain`` joins ``make test``. Both chain tests pass at seeds
+1 to 6. Each run sends 4,064 frames (1,420 from the traces, 244 parser cases
+and 2,400 generated frames), and each frame gets a verdict of ``kt_top``, an
+extended verdict and an ACL verdict, all checked, with 7 ACL commits per run.
+A run takes 28,000 to 44,000 cycles and a few seconds, apart from the build.
+In one run of the twelve the last update came after the last verdict.
 
 ``make acl-targets`` measured these figures at seed 1.
 
