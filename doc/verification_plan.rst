@@ -999,9 +999,10 @@ the high word then gets PSLVERR as the specification requires, and the
 driver throws instead of recovering.
 
 ``make test-acl-chain`` joins ``make test``. Both chain tests pass at seeds
-1 to 6. Each run sends 4,064 frames (1,420 from the traces, 244 parser cases
-and 2,400 generated frames), and each frame gets a verdict of ``kt_top``, an
-extended verdict and an ACL verdict, all checked, with 7 ACL commits per run.
+1 to 6. Each run sends 4,064 frames, 1,420 from the traces and 2,644 of the
+model's parser cases and generated frames. Every frame gets a verdict of
+``kt_top``, an extended verdict and an ACL verdict, all checked, and each run
+makes 7 ACL commits.
 A run takes 28,000 to 44,000 cycles and a few seconds, apart from the build.
 In one run of the twelve the last update came after the last verdict.
 
