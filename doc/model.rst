@@ -315,38 +315,149 @@ Decisions the specification must state
 Policer pipeline model
 ======================
 
-``model/kt_pol_pipe.m`` models ``kt_pol_pipe`` at two sets of two ways with
-one shared pair, the one-slot set bypass and the scrubber, cycle by cycle,
-against a serial table. Times are offsets from the newest arrival that
-saturate at a floor, so every comparison the pipeline makes stays exact. It
-leaves out the reset and time-step sweeps (no op issues during either), a
-second policer, more than one class, TAT wrap, staleness of ``t_ref`` and the
-register slices of the rate and output units. It checks that meter state and
-every outcome equal serial application, that a flow holds at most one way,
-that nothing is lost or duplicated, and that the pipeline never deadlocks.
+``model/kt_pol_pipe.m`` models ``kt_pol_pipe`` with the two-choice table:
+two sub-tables of two sets of two ways, one shared pair, the set bypass, the
+scrubber and the time-step sweep, cycle by cycle against a serial table.
+Times are offsets from the newest arrival that saturate at a floor, so every
+comparison the pipeline makes stays exact.
 
-=================  =========  ========  ==========================================
-Configuration      States     Time      Content
-=================  =========  ========  ==========================================
-``pol_mark``       805,389    about     2 sets, 4 flows, a policer, red marked
-                              50 s
-``pol_stall``      194,929    18 s      1 set, output queue stalls
-``pol_pace``       339,893    19 s      1 set, a pacer
-``pol_pace_drop``  65,513     4 s       1 set, a pacer, red dropped
-=================  =========  ========  ==========================================
+What it holds
+-------------
 
-A pacer with two sets did not finish within five minutes, so the pacer and
-stall configurations have one set. ``make model-check-fault`` plants four
-faults (no TAT bypass, no valid and tag bypass, a scrub that judges the RAM's
-TATs, no shared-pair bypass), and each is caught within three slots. Each
-trace became a directed scenario of ``make test-pol-pipe``.
+We kept the timeline of release 1.1, because the redesigned pipe's timing
+was not fixed when the model was written. A packet op reads both candidate
+sets at c0 (phase 0). Valid bits and tags come from the RAM or from the op
+one slot older at c1, TATs at c2, the hit, set and way choice is made at c3,
+metering and the shared pair write at c4, and the way is written back at c5
+(phase 2 of the next slot). One more pipeline stage would move the writeback
+to c6 or later, past the read of the op two slots younger, and the bypass
+would then have to be two slots deep. The model would need the same change.
+
+* A flow has one candidate set in each sub-table. Flows 0 and 1 share both
+  candidate sets, and flow 2 shares only set 0 of sub-table 0 with them, so
+  one op can meet an older op on one of its sets and not the other.
+* A valid way with the flow's tag in either candidate set is a hit. On a
+  miss the set with fewer busy ways (valid and not idle) is chosen,
+  sub-table 0 on a tie, then its lowest invalid way, else its lowest idle
+  way. With every way of both sets busy the packet is metered on the shared
+  pair.
+* The bypass compares sub-table, set and way of the older op's write with
+  every way of both candidate sets of the younger op.
+* A scrub visit reads one (sub-table, set, way). In the configuration with
+  two sets it may visit any of the eight in any slot, which covers the walk
+  in turn and keeps the pointer out of the state. The one-set
+  configurations walk q = ways x (sets x sub-table + set) + way in turn.
+* A time step holds the port for one slot, the older op writes back, and
+  the sweep then clears both sub-tables and the pair at once.
+
+The model checks that every outcome and every TAT equal serial application,
+that the drained table equals the serial table, that a flow holds at most one
+way of its two candidate sets and sits only in its own candidate sets, that
+results are pushed in issue order with none lost or repeated, that no way is
+written in phase 0, and that a waiting packet with a credit issues within two
+slots. rumur's deadlock check is on.
+
+=================  ==========  ==========  ==========================================
+Configuration      States      Time        Content
+=================  ==========  ==========  ==========================================
+``pol_two``        780,386     234 s       2 sub-tables x 2 sets x 2 ways, 3 flows,
+                                           keyed packets, a policer, red marked
+``pol_mark``       65,044      7 s         2 sub-tables x 1 way, 3 flows, not-keyed
+                                           and unmetered packets, red marked
+``pol_stall``      192,744     40 s        as ``pol_mark``, output queue stalls
+``pol_pace``       339,184     48 s        as ``pol_mark``, a pacer
+``pol_pace_drop``  65,044      9 s         as ``pol_pace``, red dropped
+=================  ==========  ==========  ==========================================
+
+Every configuration ends with no error and every cover reached. The times
+are rumur's own on two threads (``POL_MODEL_THREADS=2``, the default is 3),
+on 8 cores shared with other jobs at a load of about 10, and
+``make model-pol`` took 8 minutes with the five compilations. An earlier run
+of ``pol_two`` took 349 s at a load of about 16, past five minutes, so this
+configuration is at the limit on a busy machine. It was not timed on an idle
+one. With tolerance 0 and red packets dropped, meter B follows meter A, so
+``pol_pace_drop`` explores the same states as ``pol_mark``.
+
+Covers that a configuration cannot reach are written to pass in it. The
+covers are a hit in sub-table 1, a miss placed in sub-table 1, a tie between
+two partly busy sets, an idle way replaced, a bypass between ops that share
+one candidate set, a bypass into sub-table 1, a scrub invalidating a way of
+sub-table 1, a red packet, a keyed packet on the shared pair, a pace overflow
+and a red drop.
+
+What it leaves out
+------------------
+
+* A fourth flow at two sets, and not-keyed or unmetered packets at two sets.
+  Either took the run past five minutes (4 flows passed 4 million states
+  without finishing, the other packets 0.8 million in three minutes). The
+  configurations with those packets have one way per set, because one set of
+  two ways passed 2.4 million states. A keyed packet on the
+  shared pair is therefore reached only in the one-way configurations, and
+  a tie between two partly busy sets only at two sets. Set 1 of sub-table 0
+  is visited by the scrubber but holds no flow.
+* A pacer at two sets (1.1 million states in 231 s, which left no room for
+  the other configurations).
+* The reset sweep apart from the time-step sweep, a second policer, more
+  than one class, TAT wrap, staleness of ``t_ref``, and the register slices
+  of the rate and output units.
+* Tags that alias. Every flow has its own tag in the model.
+
+``make model-check-fault`` plants six faults, and each must fail on its own
+property.
+
+========================  ==============================================  =====
+``FAULT``                 Property that fails                             Slots
+========================  ==============================================  =====
+``FAULT_NO_TAT_BYPASS``   drained meter state equals serial application   3
+``FAULT_NO_TAG_BYPASS``   outcome equals serial application               3
+``FAULT_SCRUB_RAM``       drained meter state equals serial application   3
+``FAULT_NO_PAIR_BYPASS``  outcome equals serial application               3
+``FAULT_BOTH_SETS``       drained meter state equals serial application   3
+``FAULT_SWEEP_SUB0``      drained meter state equals serial application   3
+========================  ==============================================  =====
+
+The first four traces are those of release 1.1, in sub-table 0, and the
+scenarios of ``make test-pol-pipe`` cover them. The last two are new, and
+each must become a directed scenario of the pipe testbench. Slot s issues at
+cycle 3s.
+
+Bypass on one shared candidate set (``FAULT_BOTH_SETS``, the bypass taken
+only when both candidate sets match):
+
+* Stimulus: a packet of a new flow A in slot 0, whose candidate sets are set
+  0 of both sub-tables, then a packet of a new flow B in slot 1, whose
+  candidate sets are set 0 of sub-table 0 and set 1 of sub-table 1, then an
+  empty slot.
+* Expected: A is inserted into sub-table 0, set 0, way 0 (tie). B reads its
+  sets at cycle 3, before A's writeback at cycle 5, and sees A's way through
+  the bypass as valid and busy, so its set in sub-table 1 has fewer busy
+  ways and B is inserted there, in way 0 of set 1. Both flows keep their
+  debt.
+* Seen: B sees way 0 of set 0 invalid, both sets tie at no busy way, and B
+  is written over A. A's debt is lost, and A's next packet starts new.
+
+Sweep of one sub-table (``FAULT_SWEEP_SUB0``):
+
+* Stimulus: packets of new flows A and B in slots 0 and 1, with the same
+  two candidate sets, so that A takes sub-table 0 and B sub-table 1, then a
+  time step.
+* Expected: after the sweep neither flow holds a way, and the next packet of
+  each starts new.
+* Seen: B keeps its way in sub-table 1 and its debt across the time step.
 
 Writing the model settled these points of the pipe:
 
-* The shared pair is read at c1, because a 16-way select in front of the
-  adders did not fit the cycle, so the pair needs a bypass from the op one
-  slot older, like the ways.
-* A scrub visit judges the bypassed TATs, not the RAM's, or it invalidates a
-  context that the op ahead of it has just charged.
-* Only the op one slot older can still have a write outstanding when an op
-  reads its set, so a bypass one slot deep is enough.
+* The bypass must compare the set of the sub-table that the older op
+  writes, not the pair of candidate sets of its flow, or an op that shares
+  only one candidate set with the op ahead misses its write (fifth fault).
+* The busy count of each candidate set is taken on the bypassed view, so the
+  older op's insert counts.
+* A scrub visit judges the bypassed TATs, not the RAM's, and the shared pair
+  needs a bypass from the op one slot older, as in release 1.1.
+* The sweep must start after the writeback of the last op issued before the
+  port is held, or that writeback can make an entry valid again behind it.
+* Two flows whose keys differ but whose tags are equal and that share one
+  candidate set can both be found in that set. The hit rule must then say
+  which way wins (the model assumes sub-table 0), and the one-way-per-flow
+  rule holds per key only when tags do not alias.

@@ -1,20 +1,10 @@
--- Policer pipeline model: two sets of two ways, one shared pair, the scrubber
--- and the one-slot set bypass, cycle by cycle against a serial table.
---
--- Left out: the reset sweep and time steps (no op issues during either), the
--- colour arithmetic (one policer with tolerance 0 and, with PACER, one pacer
--- with horizon 1, increment 1, the same function in both models), a second
--- policer, TAT wrap (times are offsets from the newest arrival, saturating at
--- FLOOR, where every comparison the pipeline makes is still exact), more than
--- one class, t_ref staleness (the scrub limit is one unit below the newest
--- arrival), and the register slices of the rate and output units.
-
 -- SIZES AND TIMING
 
 const
-  SETS: 2;
+  SUBS: 2;
+  SETS: 2;                  -- sets of each sub-table
   WAYS: 2;
-  FLOWS: 4;                 -- flows 0 to 2 in set 0, flow 3 in set 1
+  FLOWS: 3;                 -- candidate sets in CandSet
   FLOOR: -1;                -- TAT offsets saturate here
   TOP: 2;
   TOL: 0;                   -- policer tolerance
@@ -27,15 +17,21 @@ const
   PACER: 0;                 -- 1: meter B paces, 0: meter B is not applied
   RED_DROP: 0;              -- 1: red packets are dropped
   POP_STALLS: 0;            -- 1: the output queue may hold its head
+  STEPS: 1;                 -- 1: time steps may sweep the table
+  OTHERS: 0;                -- 1: packets that are not keyed or not metered arrive
+  SCRUB_ANY: 1;             -- 1: a scrub visits any way, 0: the ways in turn
 
   FAULT_NONE: 0;
   FAULT_NO_TAT_BYPASS: 1;   -- S1 takes the RAM TATs
   FAULT_NO_TAG_BYPASS: 2;   -- the view takes the RAM valid bit and tag
   FAULT_SCRUB_RAM: 3;       -- a scrub visit judges the RAM TATs
   FAULT_NO_PAIR_BYPASS: 4;  -- the pair is read at c1 without the older op's write
+  FAULT_BOTH_SETS: 5;       -- a packet bypasses an older packet only if both candidate sets match
+  FAULT_SWEEP_SUB0: 6;      -- the sweep clears sub-table 0 only
   FAULT: FAULT_NONE;
 
 type
+  Sub: 0..SUBS-1;
   Set: 0..SETS-1;
   Way: 0..WAYS-1;
   Flow: 0..FLOWS-1;
@@ -45,7 +41,8 @@ type
   Seq: 0..SEQ_MOD-1;
   Level: 0..OUT_DEPTH;
   Run: 0..FORCE_SCRUB;
-  Pair: 0..SETS*WAYS-1;
+  Pair: 0..SUBS*SETS*WAYS-1;
+  Count: 0..WAYS;
   Kind: enum { PKT, UNMETERED, SCRUB };
   Colour: enum { GREEN, RED };
   Cause: enum { NONE, DROP_RED, DROP_PACE };
@@ -59,6 +56,8 @@ type
   end;
 
   SetView: array[Way] of Ctx;
+  Cands: array[Sub] of SetView;       -- one candidate set of each sub-table
+  Table: array[Sub] of array[Set] of SetView;
 
   Outcome: record
     shared: boolean;
@@ -73,17 +72,17 @@ type
     kind: Kind;
     keyed: boolean;
     flow: Flow;
-    set: Set;
-    way: Way;                 -- visited way of a scrub, chosen way of a packet
+    cand: array[Sub] of Set;  -- a scrub has only its visited set
+    sub: Sub;                 -- visited or chosen way
+    way: Way;
     now: Tat;
     seq: Seq;
-    ram: SetView;             -- read data, c1
-    byp: array[Way] of boolean;
-    view: SetView;            -- valid and tag at c1, TATs at c2
+    ram: Cands;               -- read data, c1
+    byp: array[Sub] of array[Way] of boolean;
+    view: Cands;              -- valid and tag at c1, TATs at c2
     pair: Ctx;                -- valid at c1, TATs at c2
     pair_byp: boolean;
     use_pair: boolean;        -- c3
-    new_ctx: boolean;
     ctx: Ctx;
     wr_way: boolean;
     wr_way_valid: boolean;
@@ -104,7 +103,7 @@ type
 var
   phase: Phase;
   pipe: array[Age] of Op;
-  ram: array[Set] of SetView;
+  ram: Table;
   pair: Ctx;
   head: Head;               -- issue head, undefined when empty
   head_waits: 0..1;
@@ -115,14 +114,24 @@ var
   issue_seq: Seq;
   push_seq: Seq;
 
-  serial: array[Set] of SetView;
+  serial: Table;
   serial_pair: Ctx;
 
 -- HELPERS
 
-function SetOf(f: Flow): Set;
+-- Flows 0 and 1 share both candidate sets. With two sets, flow 2 shares
+-- only set 0 of sub-table 0 with them.
+function CandSet(f: Flow; s: Sub): Set;
 begin
-  return (f < 3) ? 0 : 1;
+  if SETS = 1 | s = 0 then
+    return 0;
+  end;
+  return (f = 2) ? 1 : 0;
+end;
+
+function Other(s: Sub): Sub;
+begin
+  return 1 - s;
 end;
 
 function Sat(x: -8..8): Tat;
@@ -142,6 +151,11 @@ end;
 function Busy(a: Age): boolean;
 begin
   return !isundefined(pipe[a].kind);
+end;
+
+function Reads(op: Op; s: Sub): boolean;
+begin
+  return op.kind = PKT & op.keyed | op.kind = SCRUB & op.sub = s;
 end;
 
 function Idle(c: Ctx; t: Tat): boolean;
@@ -178,42 +192,62 @@ begin
   end;
 end;
 
--- Hit, else lowest invalid, else lowest idle, else the shared pair
-procedure Choose(v: SetView; f: Flow; now: Tat; var way: Way; var use_pair: boolean;
-                 var fresh: boolean);
+-- Hit in either set, else the set with fewer busy ways (sub-table 0 on a
+-- tie), its lowest invalid way, else its lowest idle way, else the pair
+procedure Choose(v: Cands; f: Flow; now: Tat; var sub: Sub; var way: Way;
+                 var use_pair: boolean; var fresh: boolean);
 var
   found: boolean;
+  busy: array[Sub] of Count;
 begin
   found := false;
   use_pair := false;
   fresh := false;
+  for s: Sub do
+    for w: Way do
+      if v[s][w].valid & v[s][w].tag = f then
+        assert !found "a flow holds at most one way of the bypassed view";
+        found := true;
+        sub := s;
+        way := w;
+      end;
+    end;
+  end;
+  if found then
+    cover "hit in sub-table 1" sub = 1;
+    return;
+  end;
+
+  for s: Sub do
+    busy[s] := 0;
+    for w: Way do
+      if v[s][w].valid & !Idle(v[s][w], now) then
+        busy[s] := busy[s] + 1;
+      end;
+    end;
+  end;
+  sub := (busy[1] < busy[0]) ? 1 : 0;
+  fresh := true;
   for w: Way do
-    if v[w].valid & v[w].tag = f then
-      assert !found "a flow holds at most one way of the bypassed view";
+    if !found & !v[sub][w].valid then
       found := true;
       way := w;
     end;
   end;
-  if !found then
-    for w: Way do
-      if !found & !v[w].valid then
-        found := true;
-        fresh := true;
-        way := w;
-      end;
+  for w: Way do
+    if !found & Idle(v[sub][w], now) then
+      found := true;
+      way := w;
     end;
   end;
-  if !found then
-    for w: Way do
-      if !found & Idle(v[w], now) then
-        found := true;
-        fresh := true;
-        way := w;
-      end;
-    end;
-  end;
-  if !found then
+  if found then
+    cover "miss placed in sub-table 1" sub = 1;
+    cover "tie to sub-table 0 with busy ways" WAYS = 1 | busy[0] = busy[1] & busy[0] > 0;
+    cover "idle way replaced" v[sub][way].valid;
+  else
     use_pair := true;
+    fresh := false;
+    undefine sub;
     undefine way;
   end;
 end;
@@ -257,10 +291,12 @@ end;
 -- Time moves on by one: every stored time is an offset from the newest arrival
 procedure Advance();
 begin
-  for s: Set do
-    for w: Way do
-      ShiftCtx(ram[s][w]);
-      ShiftCtx(serial[s][w]);
+  for s: Sub do
+    for t: Set do
+      for w: Way do
+        ShiftCtx(ram[s][t][w]);
+        ShiftCtx(serial[s][t][w]);
+      end;
     end;
   end;
   ShiftCtx(pair);
@@ -270,9 +306,11 @@ begin
       alias op: pipe[a] do
         assert op.now > FLOOR "an op in flight keeps an exact time";
         op.now := op.now - 1;
-        for w: Way do
-          ShiftCtx(op.ram[w]);
-          ShiftCtx(op.view[w]);
+        for s: Sub do
+          for w: Way do
+            ShiftCtx(op.ram[s][w]);
+            ShiftCtx(op.view[s][w]);
+          end;
         end;
         ShiftCtx(op.pair);
         ShiftCtx(op.ctx);
@@ -283,10 +321,26 @@ begin
   end;
 end;
 
+procedure ClearTable(var t: Table; var p: Ctx; subs: 0..SUBS);
+begin
+  for s: Sub do
+    if s < subs then
+      for u: Set do
+        for w: Way do
+          Invalidate(t[s][u][w]);
+        end;
+      end;
+    end;
+  end;
+  Invalidate(p);
+end;
+
 -- SERIAL MODEL
 
 procedure SerialApply(var op: Op);
 var
+  cands: Cands;
+  sub: Sub;
   way: Way;
   use_pair: boolean;
   fresh: boolean;
@@ -296,7 +350,10 @@ begin
     return;
   end;
   if op.keyed then
-    Choose(serial[op.set], op.flow, op.now, way, use_pair, fresh);
+    for s: Sub do
+      cands[s] := serial[s][op.cand[s]];
+    end;
+    Choose(cands, op.flow, op.now, sub, way, use_pair, fresh);
   else
     use_pair := true;
   end;
@@ -306,7 +363,7 @@ begin
       NewCtx(c, 0, op.now);
     end;
   else
-    c := serial[op.set][way];
+    c := serial[sub][op.cand[sub]][way];
     if fresh then
       NewCtx(c, op.flow, op.now);
     end;
@@ -320,19 +377,23 @@ begin
     undefine c.tag;
     serial_pair := c;
   else
-    serial[op.set][way] := c;
+    serial[sub][op.cand[sub]][way] := c;
   end;
 end;
 
 -- PIPELINE STAGES
 
--- c0: issue and read every way of the set
-procedure Issue();
+-- c0: issue and read both candidate sets, or the visited set of a scrub
+procedure Issue(hold: boolean; visit: Pair);
 var
   forced: boolean;
   credit: boolean;
+  q: Pair;
 begin
   undefine pipe[0];
+  if hold then
+    return;
+  end;
   forced := pkt_run = FORCE_SCRUB;
   credit := out_level + reserved < OUT_DEPTH;
   if !isundefined(head.kind) & credit & !forced then
@@ -343,8 +404,10 @@ begin
       op.seq := issue_seq;
       if head.keyed then
         op.flow := head.flow;
-        op.set := SetOf(head.flow);
-        op.ram := ram[op.set];
+        for s: Sub do
+          op.cand[s] := CandSet(head.flow, s);
+          op.ram[s] := ram[s][op.cand[s]];
+        end;
       end;
     end;
     issue_seq := (issue_seq + 1) % SEQ_MOD;
@@ -360,22 +423,28 @@ begin
       assert head_waits = 0 "a waiting packet with a credit issues within two slots";
       head_waits := 1;
     end;
+    q := (SCRUB_ANY = 1) ? visit : scrub_ptr;
     alias op: pipe[0] do
       op.kind := SCRUB;
       op.keyed := true;
       op.now := 0;
-      op.set := scrub_ptr / WAYS;
-      op.way := scrub_ptr % WAYS;
-      op.ram := ram[op.set];
+      op.sub := q / (SETS * WAYS);
+      op.cand[op.sub] := (q / WAYS) % SETS;
+      op.way := q % WAYS;
+      op.ram[op.sub] := ram[op.sub][op.cand[op.sub]];
     end;
-    scrub_ptr := (scrub_ptr + 1) % (SETS * WAYS);
+    if SCRUB_ANY = 0 then
+      scrub_ptr := (scrub_ptr + 1) % (SUBS * SETS * WAYS);
+    end;
     pkt_run := 0;
   end;
 end;
 
--- c1: valid bit and tag of every way and of the shared pair, from the op one
--- slot older when it writes them, else from the RAM and the pair flops
+-- c1: valid bit and tag of every way read and of the shared pair, from the
+-- op one slot older when it writes them, else from the RAM and the pair flops
 procedure View(a: Age);
+var
+  hit: boolean;
 begin
   alias op: pipe[a]; old: pipe[a + 1] do
     if op.kind = UNMETERED then
@@ -389,24 +458,33 @@ begin
         op.pair.valid := old.wr_pair_valid;
       end;
     end;
-    if op.keyed then
-      for w: Way do
-        op.view[w] := op.ram[w];
-        op.byp[w] := false;
-        if Busy(a + 1) & FAULT != FAULT_NO_TAG_BYPASS then
-          if old.wr_way & old.set = op.set & old.way = w then
-            op.byp[w] := true;
-            op.view[w].valid := old.wr_way_valid;
-            if old.wr_way_valid then
-              op.view[w].tag := old.ctx.tag;
-            else
-              undefine op.view[w].tag;
+    for s: Sub do
+      if Reads(op, s) then
+        for w: Way do
+          op.view[s][w] := op.ram[s][w];
+          op.byp[s][w] := false;
+          if Busy(a + 1) & FAULT != FAULT_NO_TAG_BYPASS then
+            hit := old.wr_way & old.sub = s & old.cand[s] = op.cand[s] & old.way = w;
+            if hit & FAULT = FAULT_BOTH_SETS & old.kind = PKT & op.kind = PKT then
+              hit := old.cand[Other(s)] = op.cand[Other(s)];
+            end;
+            if hit then
+              cover "bypass between ops sharing one candidate set"
+                SETS = 1 | old.kind = PKT & op.kind = PKT & old.cand[Other(s)] != op.cand[Other(s)];
+              cover "bypass into sub-table 1" s = 1;
+              op.byp[s][w] := true;
+              op.view[s][w].valid := old.wr_way_valid;
+              if old.wr_way_valid then
+                op.view[s][w].tag := old.ctx.tag;
+              else
+                undefine op.view[s][w].tag;
+              end;
             end;
           end;
         end;
       end;
-      undefine op.ram;
     end;
+    undefine op.ram;
   end;
 end;
 
@@ -420,29 +498,31 @@ begin
     if op.kind = UNMETERED then
       return;
     end;
-    if op.keyed then
-      skip := FAULT = FAULT_NO_TAT_BYPASS | (FAULT = FAULT_SCRUB_RAM & op.kind = SCRUB);
-      for w: Way do
-        if op.view[w].valid then
-          if op.byp[w] & !skip then
-            op.view[w].ta := old.res.ta;
-            if PACER = 1 then
-              op.view[w].tb := old.res.tb;
+    skip := FAULT = FAULT_NO_TAT_BYPASS | (FAULT = FAULT_SCRUB_RAM & op.kind = SCRUB);
+    for s: Sub do
+      if Reads(op, s) then
+        for w: Way do
+          if op.view[s][w].valid then
+            if op.byp[s][w] & !skip then
+              op.view[s][w].ta := old.res.ta;
+              if PACER = 1 then
+                op.view[s][w].tb := old.res.tb;
+              end;
+            elsif isundefined(op.view[s][w].ta) then
+              -- a broken bypass meets whatever the RAM held
+              op.view[s][w].ta := FLOOR;
+              if PACER = 1 then
+                op.view[s][w].tb := FLOOR;
+              end;
             end;
-          elsif isundefined(op.view[w].ta) then
-            -- a broken bypass meets whatever the RAM held
-            op.view[w].ta := FLOOR;
-            if PACER = 1 then
-              op.view[w].tb := FLOOR;
-            end;
+          else
+            undefine op.view[s][w];
+            op.view[s][w].valid := false;
           end;
-        else
-          undefine op.view[w];
-          op.view[w].valid := false;
         end;
       end;
-      undefine op.byp;
     end;
+    undefine op.byp;
     if op.pair.valid then
       if op.pair_byp then
         op.pair.ta := old.res.ta;
@@ -463,7 +543,7 @@ begin
   end;
 end;
 
--- c3 (S2): way choice, or the scrub decision
+-- c3 (S2): hit and way choice, or the scrub decision
 procedure Lookup(a: Age);
 var
   tlim: Tat;
@@ -474,10 +554,11 @@ begin
     op.wr_pair := false;
     if op.kind = SCRUB then
       tlim := Sat(0 - MARGIN);
-      if op.view[op.way].valid & Idle(op.view[op.way], tlim) then
+      if op.view[op.sub][op.way].valid & Idle(op.view[op.sub][op.way], tlim) then
         op.wr_way := true;
         op.wr_way_valid := false;
         cover "scrub invalidates a way" true;
+        cover "scrub invalidates a way of sub-table 1" op.sub = 1;
       end;
       if op.pair.valid & Idle(op.pair, tlim) then
         op.wr_pair := true;
@@ -485,7 +566,7 @@ begin
       end;
     elsif op.kind = PKT then
       if op.keyed then
-        Choose(op.view, op.flow, op.now, op.way, op.use_pair, fresh);
+        Choose(op.view, op.flow, op.now, op.sub, op.way, op.use_pair, fresh);
       else
         op.use_pair := true;
         fresh := false;
@@ -498,7 +579,7 @@ begin
         op.wr_pair := true;
         op.wr_pair_valid := true;
       else
-        op.ctx := op.view[op.way];
+        op.ctx := op.view[op.sub][op.way];
         if fresh then
           NewCtx(op.ctx, op.flow, op.now);
         end;
@@ -524,7 +605,7 @@ begin
              "meter state equals serial application";
       undefine op.want;
       cover "red packet" op.res.colour = RED;
-      cover "shared pair in use" op.res.shared & op.keyed;
+      cover "keyed packet on the shared pair" SETS = 2 | op.res.shared & op.keyed;
       cover "pace overflow" PACER = 0 | RED_DROP = 1 | op.res.cause = DROP_PACE;
       cover "red drop" RED_DROP = 0 | op.res.cause = DROP_RED;
     end;
@@ -549,15 +630,17 @@ begin
   assert phase != 0 "no RAM write in phase 0";
   alias op: pipe[a] do
     if op.wr_way then
-      if op.wr_way_valid then
-        ram[op.set][op.way].valid := true;
-        ram[op.set][op.way].tag := op.ctx.tag;
-        ram[op.set][op.way].ta := op.res.ta;
-        if PACER = 1 then
-          ram[op.set][op.way].tb := op.res.tb;
+      alias e: ram[op.sub][op.cand[op.sub]][op.way] do
+        if op.wr_way_valid then
+          e.valid := true;
+          e.tag := op.ctx.tag;
+          e.ta := op.res.ta;
+          if PACER = 1 then
+            e.tb := op.res.tb;
+          end;
+        else
+          Invalidate(e);
         end;
-      else
-        Invalidate(ram[op.set][op.way]);
       end;
     end;
     if op.kind != SCRUB then
@@ -583,11 +666,11 @@ begin
   end;
 end;
 
-procedure Step();
+procedure Step(hold: boolean; visit: Pair);
 begin
   if phase = 0 then
     pipe[1] := pipe[0];
-    Issue();
+    Issue(hold, visit);
   end;
   -- newer op first, so that it reads the pair flops as they were before the
   -- older op writes them at the end of the cycle
@@ -596,8 +679,17 @@ begin
   phase := (phase + 1) % 3;
 end;
 
+procedure EndSlot(pop: boolean);
+begin
+  -- the older op is spent once the newer one has taken its result at c2
+  undefine pipe[1];
+  if pop & out_level > 0 then
+    out_level := out_level - 1;
+  end;
+end;
+
 -- A packet that arrives at the start of a slot can issue in it
-procedure Slot(arrival: Arrival; flow: Flow; advance: boolean; pop: boolean);
+procedure Slot(arrival: Arrival; flow: Flow; advance: boolean; pop: boolean; visit: Pair);
 begin
   if arrival != NO_PACKET & isundefined(head.kind) then
     if advance then
@@ -609,25 +701,52 @@ begin
       head.flow := flow;
     end;
   end;
-  Step();
-  Step();
-  Step();
-  -- the older op is spent once the newer one has taken its result at c2
-  undefine pipe[1];
-  if pop & out_level > 0 then
-    out_level := out_level - 1;
-  end;
+  Step(false, visit);
+  Step(false, visit);
+  Step(false, visit);
+  EndSlot(pop);
+end;
+
+-- A time step once every accepted packet has issued: the port is held for a
+-- slot, the older op writes back, and the sweep then clears both sub-tables
+-- and the pair
+procedure TimeStep(pop: boolean);
+begin
+  Step(true, 0);
+  Step(true, 0);
+  Step(true, 0);
+  EndSlot(pop);
+  ClearTable(ram, pair, (FAULT = FAULT_SWEEP_SUB0) ? 1 : SUBS);
+  ClearTable(serial, serial_pair, SUBS);
 end;
 
 -- RULES
 
-ruleset arrival: Arrival; flow: Flow; advance: boolean; pop: boolean do
+-- The slot issues a scrub when no packet can issue
+function Scrubs(arrival: Arrival): boolean;
+begin
+  return isundefined(head.kind) & arrival = NO_PACKET | pkt_run = FORCE_SCRUB
+         | out_level + reserved >= OUT_DEPTH;
+end;
+
+ruleset arrival: Arrival; flow: Flow; advance: boolean; pop: boolean; visit: Pair do
   rule "slot"
     (arrival != KEYED -> flow = 0) & (arrival = NO_PACKET -> !advance)
+    & (OTHERS = 0 -> arrival = KEYED | arrival = NO_PACKET)
     & (POP_STALLS = 0 -> pop)
+    & (visit != 0 -> SCRUB_ANY = 1 & Scrubs(arrival))
   ==>
   begin
-    Slot(arrival, flow, advance, pop);
+    Slot(arrival, flow, advance, pop, visit);
+  end;
+end;
+
+ruleset pop: boolean do
+  rule "time step"
+    STEPS = 1 & isundefined(head.kind) & (POP_STALLS = 0 -> pop)
+  ==>
+  begin
+    TimeStep(pop);
   end;
 end;
 
@@ -635,14 +754,8 @@ startstate
 begin
   phase := 0;
   undefine pipe;
-  for s: Set do
-    for w: Way do
-      Invalidate(ram[s][w]);
-      Invalidate(serial[s][w]);
-    end;
-  end;
-  Invalidate(pair);
-  Invalidate(serial_pair);
+  ClearTable(ram, pair, SUBS);
+  ClearTable(serial, serial_pair, SUBS);
   undefine head;
   head_waits := 0;
   scrub_ptr := 0;
@@ -662,24 +775,32 @@ begin
 end;
 
 -- A flow's TATs as a packet at the newest time would meet them
-function EffA(t: SetView; f: Flow): Tat;
+function EffA(t: Table; f: Flow): Tat;
 begin
-  for w: Way do
-    if t[w].valid & t[w].tag = f then
-      return Max(t[w].ta, 0);
+  for s: Sub do
+    for w: Way do
+      alias c: t[s][CandSet(f, s)][w] do
+        if c.valid & c.tag = f then
+          return Max(c.ta, 0);
+        end;
+      end;
     end;
   end;
   return 0;
 end;
 
-function EffB(t: SetView; f: Flow): Tat;
+function EffB(t: Table; f: Flow): Tat;
 begin
   if PACER = 0 then
     return 0;
   end;
-  for w: Way do
-    if t[w].valid & t[w].tag = f then
-      return Max(t[w].tb, 0);
+  for s: Sub do
+    for w: Way do
+      alias c: t[s][CandSet(f, s)][w] do
+        if c.valid & c.tag = f then
+          return Max(c.tb, 0);
+        end;
+      end;
     end;
   end;
   return 0;
@@ -698,16 +819,24 @@ begin
   return Max(c.tb, 0);
 end;
 
-invariant "a flow holds at most one way"
-  forall s: Set do forall x: Way do forall y: Way do
-    (x < y & ram[s][x].valid & ram[s][y].valid) -> ram[s][x].tag != ram[s][y].tag
+invariant "a way holds only a flow whose candidate set it is"
+  forall s: Sub do forall u: Set do forall w: Way do
+    ram[s][u][w].valid -> CandSet(ram[s][u][w].tag, s) = u
   end end end;
+
+invariant "a flow holds at most one way of its two candidate sets"
+  forall f: Flow do
+    forall s: Sub do forall x: Way do forall r: Sub do forall y: Way do
+      ((s < r | s = r & x < y)
+       & ram[s][CandSet(f, s)][x].valid & ram[s][CandSet(f, s)][x].tag = f)
+      -> !(ram[r][CandSet(f, r)][y].valid & ram[r][CandSet(f, r)][y].tag = f)
+    end end end end
+  end;
 
 invariant "drained meter state equals serial application"
   Drained() ->
     (forall f: Flow do
-       EffA(ram[SetOf(f)], f) = EffA(serial[SetOf(f)], f)
-       & EffB(ram[SetOf(f)], f) = EffB(serial[SetOf(f)], f)
+       EffA(ram, f) = EffA(serial, f) & EffB(ram, f) = EffB(serial, f)
      end
      & EffPairA(pair) = EffPairA(serial_pair) & EffPairB(pair) = EffPairB(serial_pair));
 

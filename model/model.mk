@@ -78,25 +78,32 @@ model-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(MODEL_FAULTS))
 POL_MODEL_SRC := $(ROOT)/model/kt_pol_pipe.m
 POL_MODEL_THREADS ?= 3
 
-# Every configuration but the first keeps one set to stay within a few minutes
-POL_MODEL_CONFIGS := pol_mark pol_stall pol_pace pol_pace_drop
-POL_MODEL_SET_pol_mark :=
-POL_MODEL_SET_pol_stall := POP_STALLS=1 OUT_DEPTH=2 SETS=1 FLOWS=3
-POL_MODEL_SET_pol_pace := PACER=1 SETS=1 FLOWS=3
-POL_MODEL_SET_pol_pace_drop := PACER=1 SETS=1 FLOWS=3 RED_DROP=1
+# The first configuration has both sub-tables at two sets of two ways. The
+# others keep one set of one way in each to stay within a few minutes.
+POL_MODEL_SMALL := SETS=1 WAYS=1 OTHERS=1 SCRUB_ANY=0
+POL_MODEL_CONFIGS := pol_two pol_mark pol_stall pol_pace pol_pace_drop
+POL_MODEL_SET_pol_two :=
+POL_MODEL_SET_pol_mark := $(POL_MODEL_SMALL)
+POL_MODEL_SET_pol_stall := $(POL_MODEL_SMALL) POP_STALLS=1 OUT_DEPTH=2
+POL_MODEL_SET_pol_pace := $(POL_MODEL_SMALL) PACER=1
+POL_MODEL_SET_pol_pace_drop := $(POL_MODEL_SMALL) PACER=1 RED_DROP=1
 
-POL_MODEL_FAULTS := no_tat_bypass no_tag_bypass scrub_ram no_pair_bypass
+POL_MODEL_FAULTS := no_tat_bypass no_tag_bypass scrub_ram no_pair_bypass both_sets sweep_sub0
 POL_MODEL_SET_no_tat_bypass := FAULT=FAULT_NO_TAT_BYPASS
 POL_MODEL_SET_no_tag_bypass := FAULT=FAULT_NO_TAG_BYPASS
 POL_MODEL_SET_scrub_ram := FAULT=FAULT_SCRUB_RAM
-POL_MODEL_SET_no_pair_bypass := FAULT=FAULT_NO_PAIR_BYPASS
+POL_MODEL_SET_no_pair_bypass := FAULT=FAULT_NO_PAIR_BYPASS $(POL_MODEL_SMALL)
+POL_MODEL_SET_both_sets := FAULT=FAULT_BOTH_SETS
+POL_MODEL_SET_sweep_sub0 := FAULT=FAULT_SWEEP_SUB0
 POL_MODEL_EXPECT_no_tat_bypass := equals serial application
-POL_MODEL_EXPECT_no_tag_bypass := outcome equals serial application
+POL_MODEL_EXPECT_no_tag_bypass := serial application|at most one way
 POL_MODEL_EXPECT_scrub_ram := equals serial application
 POL_MODEL_EXPECT_no_pair_bypass := equals serial application
+POL_MODEL_EXPECT_both_sets := serial application|at most one way
+POL_MODEL_EXPECT_sweep_sub0 := equals serial application
 
 define pol_model_variant
-$(MODEL_OUT)/$(1).m: $(POL_MODEL_SRC) $(ROOT)/model/model.mk | model-tool
+$(MODEL_OUT)/$(1).m: $(4) $(ROOT)/model/model.mk | model-tool
 	@mkdir -p $(MODEL_OUT)
 	sed $(call model_sed,$(2)) $$< > $$@
 	@$(call model_grep,$(2),$$@) || { echo "model: a constant of $(1) was not replaced"; rm -f $$@; exit 1; }
@@ -108,15 +115,11 @@ $(MODEL_OUT)/$(1): $(MODEL_OUT)/$(1).c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $$@ $$< -lpthread
 endef
 
-$(foreach c,$(POL_MODEL_CONFIGS),$(eval $(call pol_model_variant,$(c),$(POL_MODEL_SET_$(c)),--quiet --threads $(POL_MODEL_THREADS))))
-$(foreach f,$(POL_MODEL_FAULTS),$(eval $(call pol_model_variant,fault_$(f),$(POL_MODEL_SET_$(f)),--quiet --threads 1)))
+$(foreach c,$(POL_MODEL_CONFIGS),$(eval $(call pol_model_variant,$(c),$(POL_MODEL_SET_$(c)),--quiet --threads $(POL_MODEL_THREADS),$(POL_MODEL_SRC))))
+$(foreach f,$(POL_MODEL_FAULTS),$(eval $(call pol_model_variant,fault_$(f),$(POL_MODEL_SET_$(f)),--quiet --threads 1,$(POL_MODEL_SRC))))
 
-.PHONY: model-pol model-pol-check-fault
-model: model-pol
-model-check-fault: model-pol-check-fault
-
-model-pol: $(addprefix $(MODEL_OUT)/,$(POL_MODEL_CONFIGS))
-	@cd $(MODEL_OUT) && for c in $(POL_MODEL_CONFIGS); do \
+# Every configuration explored to the end with no error and every cover hit
+model_run = cd $(MODEL_OUT) && for c in $(1); do \
 	  start=$$(date +%s); \
 	  ./$$c > $$c.log 2>&1; rc=$$?; \
 	  end=$$(date +%s); \
@@ -128,12 +131,22 @@ model-pol: $(addprefix $(MODEL_OUT)/,$(POL_MODEL_CONFIGS))
 	  echo "model $$c: pass, $$states wall $$((end - start)) s"; \
 	done
 
-model-pol-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(POL_MODEL_FAULTS))
-	@cd $(MODEL_OUT) && \
-	$(foreach f,$(POL_MODEL_FAULTS), \
+# Every broken variant fails on its own property
+model_run_faults = cd $(MODEL_OUT) && \
+	$(foreach f,$(1), \
 	  ./fault_$(f) > fault_$(f).log 2>&1; rc=$$?; \
-	  if [ $$rc -eq 0 ] || ! grep -a -q -E 'failed: .*$(POL_MODEL_EXPECT_$(f))|"[^"]*$(POL_MODEL_EXPECT_$(f))[^"]*" failed' fault_$(f).log; then \
+	  if [ $$rc -eq 0 ] || ! grep -a -q -E 'failed: .*($($(2)$(f)))|"[^"]*($($(2)$(f)))[^"]*" failed' fault_$(f).log; then \
 	    echo "model fault $(f): NOT CAUGHT, see $(MODEL_OUT)/fault_$(f).log"; exit 1; \
 	  fi; \
 	  echo "model fault $(f): caught, $$(grep -a -m1 -o -E 'failed: .*|"[^"]*" failed' fault_$(f).log | sed 's/^failed: [^ ]*: //'), $$(grep -a -c '^Rule' fault_$(f).log) slots"; \
 	)
+
+.PHONY: model-pol model-pol-check-fault
+model: model-pol
+model-check-fault: model-pol-check-fault
+
+model-pol: $(addprefix $(MODEL_OUT)/,$(POL_MODEL_CONFIGS))
+	@$(call model_run,$(POL_MODEL_CONFIGS))
+
+model-pol-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(POL_MODEL_FAULTS))
+	@$(call model_run_faults,$(POL_MODEL_FAULTS),POL_MODEL_EXPECT_)
