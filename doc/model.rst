@@ -461,3 +461,234 @@ Writing the model settled these points of the pipe:
   candidate set can both be found in that set. The hit rule must then say
   which way wins (the model assumes sub-table 0), and the one-way-per-flow
   rule holds per key only when tags do not alias.
+
+ACL commit model
+================
+
+``model/kt_acl_commit.m`` models the update protocol of ``kt_acl_top``
+before its walk RTL is written: the staging and pending registers of node
+and rule rows, the program shadows, COMMIT and ``STATUS.OLD_LIVE``, together
+with the lookups in flight and a driver that keeps the software contract. It
+was written from the ACL's architecture note (Updates, Errors, Driver).
+
+What it holds
+-------------
+
+The smallest size at which a new program must go beside a live one is two
+rows in each memory. A program is the root register, one node row of level 1
+(a leaf naming one rule slot) and one rule row (an action, 0 or 1). The root
+may also be an empty leaf, which takes the MISS action. Levels 2 to 7 are
+left out, because they only lengthen the walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - In the model
+   * - Lookup
+     - Issues in phase 0 (c0) and takes the root, the MISS action and the
+       generation. It reads its node row at c2 (the read of tree 1 at c3 is
+       reserved) and its rule at c4, and a leaf that fills the quota also
+       reads the rule memory at c5 and c6. The verdict leaves at c6. Whether
+       a leaf fills the quota is chosen freely per lookup.
+   * - Node rows
+     - The last word moves the staged row to the pending register, and the
+       row lands in phase 1, the phase that no walk reads.
+   * - Rule rows
+     - The pending row lands in the first cycle the match stage leaves free.
+       After ``FORCE_WRITE`` slots (3 in the model, 63 in the design) issue
+       leaves one slot empty.
+   * - APB
+     - One access per slot, starting at the slot boundary, also in the slot
+       in which a held COMMIT returns. The accesses are the first words of a
+       row, its last word, a whole row, the shadow root, the shadow MISS
+       action, COMMIT and a read of STATUS. A last word that finds its
+       pending register full is held with PREADY low.
+   * - COMMIT
+     - Held until a slot boundary with ``OLD_LIVE`` clear and both pending
+       registers empty. There the shadows are copied, the generation steps
+       and COMMIT returns. A lookup that issues in that slot takes the new
+       program.
+   * - ``OLD_LIVE``
+     - Set while a lookup of an earlier generation is between c0 and c6.
+   * - Driver
+     - Stages only slots that it does not hold protected and checks again at
+       the last word. It writes the words of a row with no other access
+       between them, and commits only a program whose rows are written or
+       pending. A slot is protected once a committed root reaches it. After a
+       COMMIT has returned, the first read of STATUS that shows ``OLD_LIVE``
+       clear releases every slot that the live root does not reach.
+
+Each row carries the number of commits since it was accepted (0, 1, or 2 and
+more) and each lookup the number of commits since its own, so the checks
+below need no absolute generation.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Property
+     - Where it is checked
+   * - A lookup reads only rows accepted before its generation's COMMIT and
+       not written since
+     - Every node and rule read
+   * - A row accepted before a COMMIT is in memory before a lookup of the new
+       generation reads it
+     - Every read, against the pending registers
+   * - A lookup reads only rows that were written
+     - Every read
+   * - The verdict equals a walk of the program committed at the lookup's
+       issue
+     - c6, against the walk done at issue
+   * - Verdicts in issue order, none lost or repeated
+     - c6
+   * - At most two generations in flight
+     - Every COMMIT
+   * - The live program reaches no row accepted after its COMMIT
+     - Every issue
+   * - A node row lands within three cycles, a rule row within
+       ``FORCE_WRITE`` + 1 slots, and a held last word or COMMIT returns
+       within ``FORCE_WRITE`` + 1 slots
+     - Every slot
+
+Covers show that each bound is reached (a last word's one slot short of a
+row's, because the row in its way was accepted at least one access earlier),
+that COMMIT waits for a pending row and takes effect with lookups in flight,
+that a forced write slot occurs, that slots are released, and that a verdict
+of the old generation leaves after a COMMIT.
+
+Results
+-------
+
+``make model-acl`` runs three configurations of the same source on two
+threads (``ACL_MODEL_THREADS=2``, the default follows
+``POL_MODEL_THREADS``). Each ends with no error and every cover reached.
+
+==============  ==========  ======  ==============================================
+Configuration   States      Time    Content
+==============  ==========  ======  ==============================================
+``acl_commit``  488,952     206 s   each row written in one slot, leaves that may
+                                    fill the quota, a fixed MISS action
+``acl_split``   479,672     148 s   the words of a row in separate slots, leaves
+                                    that leave match cycles free, a fixed MISS
+                                    action
+``acl_miss``    573,536     146 s   each row written in one slot, leaves that
+                                    leave match cycles free, the MISS action
+                                    changed by the driver
+==============  ==========  ======  ==============================================
+
+The times are rumur's own, on 8 cores shared with other jobs at a load of
+about 15 to 19. A first version with split rows, full leaves and a changing
+MISS action explored 2.6 million states in 231 s, and a later one 1.2 million
+in 315 s without finishing, so each configuration now leaves one of the
+three out. Covers that need a full leaf are written to pass in the
+configurations without one.
+
+``make model-check-fault`` also builds two broken variants of
+``acl_commit`` and passes only if each fails on its own property.
+
+=========================  ===========================================================  =====
+``FAULT``                  Property that fails                                          Slots
+=========================  ===========================================================  =====
+``FAULT_EARLY_REUSE``      a lookup reads only rows of its own generation's program     7
+``FAULT_COMMIT_PENDING``   a row accepted before a COMMIT is in memory before a lookup  10
+                           of the new generation reads it
+=========================  ===========================================================  =====
+
+Counterexamples
+---------------
+
+Both traces are cases for the ACL's top-level tests, through the driver.
+Slot s issues at cycle 3s.
+
+Slot reused before ``OLD_LIVE`` clears (``FAULT_EARLY_REUSE``, a driver that
+releases the old program's slots when COMMIT returns):
+
+* Stimulus: program A (root, leaf N0, rule R0 with action permit) is
+  committed. A packet P issues in the slot in which COMMIT of program B
+  (which does not reach R0) is written. COMMIT returns at the next slot
+  boundary, and the driver writes R0 with action deny at once, without a
+  read of STATUS.
+* Expected: a read of STATUS right after COMMIT returns shows ``OLD_LIVE``
+  set, because P has read N0 but not yet R0, so the driver writes R0 only
+  later, and P's verdict is permit with A's generation.
+* Seen: the new R0 lands before P's rule read, and P is denied with A's
+  generation.
+* Test: COMMIT between back-to-back packets, with STATUS read in every
+  access after COMMIT returns. ``OLD_LIVE`` must read 1 until the last
+  packet of the old generation has read its rules and 0 after, and a driver
+  that follows the contract must give every verdict of the linear search.
+
+COMMIT that does not wait for a pending rule row (``FAULT_COMMIT_PENDING``):
+
+* Stimulus: program A is committed with leaves that fill the quota, and
+  lookups arrive in every slot, so every match cycle reads. The driver
+  writes B's leaf N1 and then B's rule row R1, which stays pending, then
+  COMMIT. A packet issues right after COMMIT returns.
+* Expected: COMMIT is held until R1 has landed, which the forced write slot
+  bounds, and the packet reads the new R1.
+* Seen: COMMIT returns with R1 still pending, and the packet reads R1 before
+  it lands.
+* Test: an update storm under line-rate traffic with full leaves, COMMIT
+  written right after the last rule row, the COMMIT's PREADY-low time
+  measured against the bound above, and every verdict against the linear
+  search of its generation.
+
+Two earlier versions of the model passed with a planted fault, and were
+fixed before the runs above. With one access per slot and the driver acting
+only from the slot after COMMIT returned, every read of an old lookup was
+done before the driver's first write, so the reuse fault could not show. The
+model now lets an access start in the slot in which COMMIT returns, and lets
+a whole row be written in one slot, which stands for the longer walk of the
+design. With ``FORCE_WRITE`` at 2 the forced slot fell on the very slot in
+which the new generation would have issued, and the pending-row fault could
+not show either. It is now 3. Covers also showed that the first guessed
+bounds on waiting were one and two slots too loose, and the checks now use
+the exact bounds.
+
+What it leaves out
+------------------
+
+* The second tree and the quota. The quota only decides how many match
+  cycles a leaf uses, which the model chooses freely.
+* Levels 2 to 7 and branching on the key. Every node has one child.
+* NON_IP and UNPARSED packets, which take their action at issue and read no
+  memory, and backpressure on ``m_avd``, which only holds issue.
+* Row checks and PSLVERR, reset in the middle of an update, the counters and
+  the exact APB timing (an access takes at least two cycles, so the model's
+  driver is faster than a real one).
+
+What we had to decide
+---------------------
+
+Each point below is a fact the ACL's specification must state.
+
+* COMMIT is held until a slot boundary at which ``OLD_LIVE`` is clear and
+  both pending registers are empty. It takes effect and returns at that
+  boundary, and a lookup issued in the slot that begins there uses the new
+  program.
+* ``OLD_LIVE`` covers a lookup from its issue to its last rule cycle, also
+  when its leaf holds fewer rules than the quota and also for a lookup of an
+  empty root.
+* A row is judged against the contract at its last word. A COMMIT does not
+  wait for a row that is only staged, and a row whose last word follows a
+  COMMIT belongs to the next program, so the driver finishes every row
+  before it writes COMMIT.
+* The shadow root and the shadow defaults may be written at any time,
+  between the words of a row included. Only COMMIT moves them.
+* A rule row accepted in slot t lands by slot t + F + D, where F is the
+  forced-slot count (63) and D is the number of slots from an issue slot to
+  its first rule cycle, because the slot that issue leaves empty frees the
+  match stage D slots later. In the model D is 1 and rows landed exactly at
+  this bound.
+* A last word that finds the rule pending register full is held until that
+  row lands, so for at most F + D slots less the time to write the row's
+  other words. COMMIT is held for at most the longer of the same bound and
+  the lifetime of a lookup.
+* A slot that only earlier roots reach may be rewritten once a COMMIT has
+  returned and a later read of STATUS shows ``OLD_LIVE`` clear. One such read
+  releases the slots of every earlier root, not only the last one.

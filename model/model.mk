@@ -150,3 +150,35 @@ model-pol: $(addprefix $(MODEL_OUT)/,$(POL_MODEL_CONFIGS))
 
 model-pol-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(POL_MODEL_FAULTS))
 	@$(call model_run_faults,$(POL_MODEL_FAULTS),POL_MODEL_EXPECT_)
+
+# MODEL CHECKING OF THE ACL COMMIT PROTOCOL
+
+ACL_MODEL_SRC := $(ROOT)/model/kt_acl_commit.m
+ACL_MODEL_THREADS ?= $(POL_MODEL_THREADS)
+
+# Each configuration leaves one of three things out to stay within a few
+# minutes: rows whose words span slots, leaves that fill the quota, a MISS
+# action that changes
+ACL_MODEL_CONFIGS := acl_commit acl_split acl_miss
+ACL_MODEL_SET_acl_commit := DEFAULTS=0 SPLIT_ROWS=0
+ACL_MODEL_SET_acl_split := DEFAULTS=0 FULL_LEAVES=0
+ACL_MODEL_SET_acl_miss := SPLIT_ROWS=0 FULL_LEAVES=0
+
+ACL_MODEL_FAULTS := early_reuse commit_pending
+ACL_MODEL_SET_early_reuse := FAULT=FAULT_EARLY_REUSE DEFAULTS=0 SPLIT_ROWS=0
+ACL_MODEL_SET_commit_pending := FAULT=FAULT_COMMIT_PENDING DEFAULTS=0 SPLIT_ROWS=0
+ACL_MODEL_EXPECT_early_reuse := own generation
+ACL_MODEL_EXPECT_commit_pending := in memory before a lookup of the new generation
+
+$(foreach c,$(ACL_MODEL_CONFIGS),$(eval $(call pol_model_variant,$(c),$(ACL_MODEL_SET_$(c)),--quiet --threads $(ACL_MODEL_THREADS),$(ACL_MODEL_SRC))))
+$(foreach f,$(ACL_MODEL_FAULTS),$(eval $(call pol_model_variant,fault_$(f),$(ACL_MODEL_SET_$(f)),--quiet --threads 1,$(ACL_MODEL_SRC))))
+
+.PHONY: model-acl model-acl-check-fault
+model: model-acl
+model-check-fault: model-acl-check-fault
+
+model-acl: $(addprefix $(MODEL_OUT)/,$(ACL_MODEL_CONFIGS))
+	@$(call model_run,$(ACL_MODEL_CONFIGS))
+
+model-acl-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(ACL_MODEL_FAULTS))
+	@$(call model_run_faults,$(ACL_MODEL_FAULTS),ACL_MODEL_EXPECT_)

@@ -89,7 +89,7 @@ design review, model and formal notes are in `doc/`.
 | `rtl/` | SystemVerilog RTL, file lists `rtl/kt_top.f` and `rtl/kt_pol_top.f`, the entropy table generator in `rtl/gen/` |
 | `dv/` | reference model (`dv/model`), top-level harnesses (`dv/top`, `dv/pol`), unit testbenches, test inputs (`dv/tests/cases`), mutants |
 | `formal/` | SymbiYosys proofs |
-| `model/` | Murphi models of both update pipelines |
+| `model/` | Murphi models of both update pipelines and of the ACL commit protocol |
 | `doc/` | specification and engineering notes (reStructuredText) |
 | `syn/` | constraints and layout flow settings |
 | `sw/` | register headers |
