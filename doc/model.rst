@@ -457,10 +457,12 @@ Writing the model settled these points of the pipe:
   needs a bypass from the op one slot older, as in release 1.1.
 * The sweep must start after the writeback of the last op issued before the
   port is held, or that writeback can make an entry valid again behind it.
-* Two flows whose keys differ but whose tags are equal and that share one
-  candidate set can both be found in that set. The hit rule must then say
-  which way wins (the model assumes sub-table 0), and the one-way-per-flow
-  rule holds per key only when tags do not alias.
+* Two keys with the same tag that share only one candidate set can each
+  hold a way, A in its set of sub-table 1 and B in the shared set of
+  sub-table 0. A packet of A then finds its tag in both candidate sets. The
+  specification must say which way wins (sub-table 0 first is the natural
+  choice), and a flow holds at most one way only while tags do not alias.
+  The model gives every flow its own tag and does not meet this case.
 
 ACL commit model
 ================
@@ -571,18 +573,20 @@ threads (``ACL_MODEL_THREADS=2``, the default follows
 ==============  ==========  ======  ==============================================
 Configuration   States      Time    Content
 ==============  ==========  ======  ==============================================
-``acl_commit``  488,952     206 s   each row written in one slot, leaves that may
+``acl_commit``  488,952     123 s   each row written in one slot, leaves that may
                                     fill the quota, a fixed MISS action
-``acl_split``   479,672     148 s   the words of a row in separate slots, leaves
+``acl_split``   479,672     132 s   the words of a row in separate slots, leaves
                                     that leave match cycles free, a fixed MISS
                                     action
-``acl_miss``    573,536     146 s   each row written in one slot, leaves that
+``acl_miss``    573,536     138 s   each row written in one slot, leaves that
                                     leave match cycles free, the MISS action
                                     changed by the driver
 ==============  ==========  ======  ==============================================
 
-The times are rumur's own, on 8 cores shared with other jobs at a load of
-about 15 to 19. A first version with split rows, full leaves and a changing
+The times are rumur's own, on 8 cores shared with other jobs at a load
+between 15 and 23, and ``make model-acl`` took 6 minutes 43 seconds with the
+three compilations. In an earlier run the same configurations took up to
+206 s. A first version with split rows, full leaves and a changing
 MISS action explored 2.6 million states in 231 s, and a later one 1.2 million
 in 315 s without finishing, so each configuration now leaves one of the
 three out. Covers that need a full leaf are written to pass in the
