@@ -315,38 +315,384 @@ Decisions the specification must state
 Policer pipeline model
 ======================
 
-``model/kt_pol_pipe.m`` models ``kt_pol_pipe`` at two sets of two ways with
-one shared pair, the one-slot set bypass and the scrubber, cycle by cycle,
-against a serial table. Times are offsets from the newest arrival that
-saturate at a floor, so every comparison the pipeline makes stays exact. It
-leaves out the reset and time-step sweeps (no op issues during either), a
-second policer, more than one class, TAT wrap, staleness of ``t_ref`` and the
-register slices of the rate and output units. It checks that meter state and
-every outcome equal serial application, that a flow holds at most one way,
-that nothing is lost or duplicated, and that the pipeline never deadlocks.
+``model/kt_pol_pipe.m`` models ``kt_pol_pipe`` with the two-choice table:
+two sub-tables of two sets of two ways, one shared pair, the set bypass, the
+scrubber and the time-step sweep, cycle by cycle against a serial table.
+Times are offsets from the newest arrival that saturate at a floor, so every
+comparison the pipeline makes stays exact.
 
-=================  =========  ========  ==========================================
-Configuration      States     Time      Content
-=================  =========  ========  ==========================================
-``pol_mark``       805,389    about     2 sets, 4 flows, a policer, red marked
-                              50 s
-``pol_stall``      194,929    18 s      1 set, output queue stalls
-``pol_pace``       339,893    19 s      1 set, a pacer
-``pol_pace_drop``  65,513     4 s       1 set, a pacer, red dropped
-=================  =========  ========  ==========================================
+What it holds
+-------------
 
-A pacer with two sets did not finish within five minutes, so the pacer and
-stall configurations have one set. ``make model-check-fault`` plants four
-faults (no TAT bypass, no valid and tag bypass, a scrub that judges the RAM's
-TATs, no shared-pair bypass), and each is caught within three slots. Each
-trace became a directed scenario of ``make test-pol-pipe``.
+We kept the timeline of release 1.1, because the redesigned pipe's timing
+was not fixed when the model was written. A packet op reads both candidate
+sets at c0 (phase 0). Valid bits and tags come from the RAM or from the op
+one slot older at c1, TATs at c2, the hit, set and way choice is made at c3,
+metering and the shared pair write at c4, and the way is written back at c5
+(phase 2 of the next slot). One more pipeline stage would move the writeback
+to c6 or later, past the read of the op two slots younger, and the bypass
+would then have to be two slots deep. The model would need the same change.
+
+* A flow has one candidate set in each sub-table. Flows 0 and 1 share both
+  candidate sets, and flow 2 shares only set 0 of sub-table 0 with them, so
+  one op can meet an older op on one of its sets and not the other.
+* A valid way with the flow's tag in either candidate set is a hit. On a
+  miss the set with fewer busy ways (valid and not idle) is chosen,
+  sub-table 0 on a tie, then its lowest invalid way, else its lowest idle
+  way. With every way of both sets busy the packet is metered on the shared
+  pair.
+* The bypass compares sub-table, set and way of the older op's write with
+  every way of both candidate sets of the younger op.
+* A scrub visit reads one (sub-table, set, way). In the configuration with
+  two sets it may visit any of the eight in any slot, which covers the walk
+  in turn and keeps the pointer out of the state. The one-set
+  configurations walk q = ways x (sets x sub-table + set) + way in turn.
+* A time step holds the port for one slot, the older op writes back, and
+  the sweep then clears both sub-tables and the pair at once.
+
+The model checks that every outcome and every TAT equal serial application,
+that the drained table equals the serial table, that a flow holds at most one
+way of its two candidate sets and sits only in its own candidate sets, that
+results are pushed in issue order with none lost or repeated, that no way is
+written in phase 0, and that a waiting packet with a credit issues within two
+slots. rumur's deadlock check is on.
+
+=================  ==========  ==========  ==========================================
+Configuration      States      Time        Content
+=================  ==========  ==========  ==========================================
+``pol_two``        780,386     234 s       2 sub-tables x 2 sets x 2 ways, 3 flows,
+                                           keyed packets, a policer, red marked
+``pol_mark``       65,044      7 s         2 sub-tables x 1 way, 3 flows, not-keyed
+                                           and unmetered packets, red marked
+``pol_stall``      192,744     40 s        as ``pol_mark``, output queue stalls
+``pol_pace``       339,184     48 s        as ``pol_mark``, a pacer
+``pol_pace_drop``  65,044      9 s         as ``pol_pace``, red dropped
+=================  ==========  ==========  ==========================================
+
+Every configuration ends with no error and every cover reached. The times
+are rumur's own on two threads (``POL_MODEL_THREADS=2``, the default is 3),
+on 8 cores shared with other jobs at a load of about 10, and
+``make model-pol`` took 8 minutes with the five compilations. An earlier run
+of ``pol_two`` took 349 s at a load of about 16, past five minutes, so this
+configuration is at the limit on a busy machine. It was not timed on an idle
+one. With tolerance 0 and red packets dropped, meter B follows meter A, so
+``pol_pace_drop`` explores the same states as ``pol_mark``.
+
+Covers that a configuration cannot reach are written to pass in it. The
+covers are a hit in sub-table 1, a miss placed in sub-table 1, a tie between
+two partly busy sets, an idle way replaced, a bypass between ops that share
+one candidate set, a bypass into sub-table 1, a scrub invalidating a way of
+sub-table 1, a red packet, a keyed packet on the shared pair, a pace overflow
+and a red drop.
+
+What it leaves out
+------------------
+
+* A fourth flow at two sets, and not-keyed or unmetered packets at two sets.
+  Either took the run past five minutes (4 flows passed 4 million states
+  without finishing, the other packets 0.8 million in three minutes). The
+  configurations with those packets have one way per set, because one set of
+  two ways passed 2.4 million states. A keyed packet on the
+  shared pair is therefore reached only in the one-way configurations, and
+  a tie between two partly busy sets only at two sets. Set 1 of sub-table 0
+  is visited by the scrubber but holds no flow.
+* A pacer at two sets (1.1 million states in 231 s, which left no room for
+  the other configurations).
+* The reset sweep apart from the time-step sweep, a second policer, more
+  than one class, TAT wrap, staleness of ``t_ref``, and the register slices
+  of the rate and output units.
+* Tags that alias. Every flow has its own tag in the model.
+
+``make model-check-fault`` plants six faults, and each must fail on its own
+property.
+
+========================  ==============================================  =====
+``FAULT``                 Property that fails                             Slots
+========================  ==============================================  =====
+``FAULT_NO_TAT_BYPASS``   drained meter state equals serial application   3
+``FAULT_NO_TAG_BYPASS``   outcome equals serial application               3
+``FAULT_SCRUB_RAM``       drained meter state equals serial application   3
+``FAULT_NO_PAIR_BYPASS``  outcome equals serial application               3
+``FAULT_BOTH_SETS``       drained meter state equals serial application   3
+``FAULT_SWEEP_SUB0``      drained meter state equals serial application   3
+========================  ==============================================  =====
+
+The first four traces are those of release 1.1, in sub-table 0, and the
+scenarios of ``make test-pol-pipe`` cover them. The last two are new, and
+each must become a directed scenario of the pipe testbench. Slot s issues at
+cycle 3s.
+
+Bypass on one shared candidate set (``FAULT_BOTH_SETS``, the bypass taken
+only when both candidate sets match):
+
+* Stimulus: a packet of a new flow A in slot 0, whose candidate sets are set
+  0 of both sub-tables, then a packet of a new flow B in slot 1, whose
+  candidate sets are set 0 of sub-table 0 and set 1 of sub-table 1, then an
+  empty slot.
+* Expected: A is inserted into sub-table 0, set 0, way 0 (tie). B reads its
+  sets at cycle 3, before A's writeback at cycle 5, and sees A's way through
+  the bypass as valid and busy, so its set in sub-table 1 has fewer busy
+  ways and B is inserted there, in way 0 of set 1. Both flows keep their
+  debt.
+* Seen: B sees way 0 of set 0 invalid, both sets tie at no busy way, and B
+  is written over A. A's debt is lost, and A's next packet starts new.
+
+Sweep of one sub-table (``FAULT_SWEEP_SUB0``):
+
+* Stimulus: packets of new flows A and B in slots 0 and 1, with the same
+  two candidate sets, so that A takes sub-table 0 and B sub-table 1, then a
+  time step.
+* Expected: after the sweep neither flow holds a way, and the next packet of
+  each starts new.
+* Seen: B keeps its way in sub-table 1 and its debt across the time step.
 
 Writing the model settled these points of the pipe:
 
-* The shared pair is read at c1, because a 16-way select in front of the
-  adders did not fit the cycle, so the pair needs a bypass from the op one
-  slot older, like the ways.
-* A scrub visit judges the bypassed TATs, not the RAM's, or it invalidates a
-  context that the op ahead of it has just charged.
-* Only the op one slot older can still have a write outstanding when an op
-  reads its set, so a bypass one slot deep is enough.
+* The bypass must compare the set of the sub-table that the older op
+  writes, not the pair of candidate sets of its flow, or an op that shares
+  only one candidate set with the op ahead misses its write (fifth fault).
+* The busy count of each candidate set is taken on the bypassed view, so the
+  older op's insert counts.
+* A scrub visit judges the bypassed TATs, not the RAM's, and the shared pair
+  needs a bypass from the op one slot older, as in release 1.1.
+* The sweep must start after the writeback of the last op issued before the
+  port is held, or that writeback can make an entry valid again behind it.
+* Two keys with the same tag that share only one candidate set can each
+  hold a way, A in its set of sub-table 1 and B in the shared set of
+  sub-table 0. A packet of A then finds its tag in both candidate sets. The
+  specification must say which way wins (sub-table 0 first is the natural
+  choice), and a flow holds at most one way only while tags do not alias.
+  The model gives every flow its own tag and does not meet this case.
+
+ACL commit model
+================
+
+``model/kt_acl_commit.m`` models the update protocol of ``kt_acl_top``
+before its walk RTL is written: the staging and pending registers of node
+and rule rows, the program shadows, COMMIT and ``STATUS.OLD_LIVE``, together
+with the lookups in flight and a driver that keeps the software contract. It
+was written from the ACL's architecture note (Updates, Errors, Driver).
+
+What it holds
+-------------
+
+The smallest size at which a new program must go beside a live one is two
+rows in each memory. A program is the root register, one node row of level 1
+(a leaf naming one rule slot) and one rule row (an action, 0 or 1). The root
+may also be an empty leaf, which takes the MISS action. Levels 2 to 7 are
+left out, because they only lengthen the walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - In the model
+   * - Lookup
+     - Issues in phase 0 (c0) and takes the root, the MISS action and the
+       generation. It reads its node row at c2 (the read of tree 1 at c3 is
+       reserved) and its rule at c4, and a leaf that fills the quota also
+       reads the rule memory at c5 and c6. The verdict leaves at c6. Whether
+       a leaf fills the quota is chosen freely per lookup.
+   * - Node rows
+     - The last word moves the staged row to the pending register, and the
+       row lands in phase 1, the phase that no walk reads.
+   * - Rule rows
+     - The pending row lands in the first cycle the match stage leaves free.
+       After ``FORCE_WRITE`` slots (3 in the model, 63 in the design) issue
+       leaves one slot empty.
+   * - APB
+     - One access per slot, starting at the slot boundary, also in the slot
+       in which a held COMMIT returns. The accesses are the first words of a
+       row, its last word, a whole row, the shadow root, the shadow MISS
+       action, COMMIT and a read of STATUS. A last word that finds its
+       pending register full is held with PREADY low.
+   * - COMMIT
+     - Held until a slot boundary with ``OLD_LIVE`` clear and both pending
+       registers empty. There the shadows are copied, the generation steps
+       and COMMIT returns. A lookup that issues in that slot takes the new
+       program.
+   * - ``OLD_LIVE``
+     - Set while a lookup of an earlier generation is between c0 and c6.
+   * - Driver
+     - Stages only slots that it does not hold protected and checks again at
+       the last word. It writes the words of a row with no other access
+       between them, and commits only a program whose rows are written or
+       pending. A slot is protected once a committed root reaches it. After a
+       COMMIT has returned, the first read of STATUS that shows ``OLD_LIVE``
+       clear releases every slot that the live root does not reach.
+
+Each row carries the number of commits since it was accepted (0, 1, or 2 and
+more) and each lookup the number of commits since its own, so the checks
+below need no absolute generation.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Property
+     - Where it is checked
+   * - A lookup reads only rows accepted before its generation's COMMIT and
+       not written since
+     - Every node and rule read
+   * - A row accepted before a COMMIT is in memory before a lookup of the new
+       generation reads it
+     - Every read, against the pending registers
+   * - A lookup reads only rows that were written
+     - Every read
+   * - The verdict equals a walk of the program committed at the lookup's
+       issue
+     - c6, against the walk done at issue
+   * - Verdicts in issue order, none lost or repeated
+     - c6
+   * - At most two generations in flight
+     - Every COMMIT
+   * - The live program reaches no row accepted after its COMMIT
+     - Every issue
+   * - A node row lands within three cycles, a rule row within
+       ``FORCE_WRITE`` + 1 slots, and a held last word or COMMIT returns
+       within ``FORCE_WRITE`` + 1 slots
+     - Every slot
+
+Covers show that each bound is reached (a last word's one slot short of a
+row's, because the row in its way was accepted at least one access earlier),
+that COMMIT waits for a pending row and takes effect with lookups in flight,
+that a forced write slot occurs, that slots are released, and that a verdict
+of the old generation leaves after a COMMIT.
+
+Results
+-------
+
+``make model-acl`` runs three configurations of the same source on two
+threads (``ACL_MODEL_THREADS=2``, the default follows
+``POL_MODEL_THREADS``). Each ends with no error and every cover reached.
+
+==============  ==========  ======  ==============================================
+Configuration   States      Time    Content
+==============  ==========  ======  ==============================================
+``acl_commit``  488,952     123 s   each row written in one slot, leaves that may
+                                    fill the quota, a fixed MISS action
+``acl_split``   479,672     132 s   the words of a row in separate slots, leaves
+                                    that leave match cycles free, a fixed MISS
+                                    action
+``acl_miss``    573,536     138 s   each row written in one slot, leaves that
+                                    leave match cycles free, the MISS action
+                                    changed by the driver
+==============  ==========  ======  ==============================================
+
+The times are rumur's own, on 8 cores shared with other jobs at a load
+between 15 and 23, and ``make model-acl`` took 6 minutes 43 seconds with the
+three compilations. In an earlier run the same configurations took up to
+206 s. A first version with split rows, full leaves and a changing
+MISS action explored 2.6 million states in 231 s, and a later one 1.2 million
+in 315 s without finishing, so each configuration now leaves one of the
+three out. Covers that need a full leaf are written to pass in the
+configurations without one.
+
+``make model-check-fault`` also builds two broken variants of
+``acl_commit`` and passes only if each fails on its own property.
+
+=========================  ===========================================================  =====
+``FAULT``                  Property that fails                                          Slots
+=========================  ===========================================================  =====
+``FAULT_EARLY_REUSE``      a lookup reads only rows of its own generation's program     7
+``FAULT_COMMIT_PENDING``   a row accepted before a COMMIT is in memory before a lookup  10
+                           of the new generation reads it
+=========================  ===========================================================  =====
+
+Counterexamples
+---------------
+
+Both traces are cases for the ACL's top-level tests, through the driver.
+Slot s issues at cycle 3s.
+
+Slot reused before ``OLD_LIVE`` clears (``FAULT_EARLY_REUSE``, a driver that
+releases the old program's slots when COMMIT returns):
+
+* Stimulus: program A (root, leaf N0, rule R0 with action permit) is
+  committed. A packet P issues in the slot in which COMMIT of program B
+  (which does not reach R0) is written. COMMIT returns at the next slot
+  boundary, and the driver writes R0 with action deny at once, without a
+  read of STATUS.
+* Expected: a read of STATUS right after COMMIT returns shows ``OLD_LIVE``
+  set, because P has read N0 but not yet R0, so the driver writes R0 only
+  later, and P's verdict is permit with A's generation.
+* Seen: the new R0 lands before P's rule read, and P is denied with A's
+  generation.
+* Test: COMMIT between back-to-back packets, with STATUS read in every
+  access after COMMIT returns. ``OLD_LIVE`` must read 1 until the last
+  packet of the old generation has read its rules and 0 after, and a driver
+  that follows the contract must give every verdict of the linear search.
+
+COMMIT that does not wait for a pending rule row (``FAULT_COMMIT_PENDING``):
+
+* Stimulus: program A is committed with leaves that fill the quota, and
+  lookups arrive in every slot, so every match cycle reads. The driver
+  writes B's leaf N1 and then B's rule row R1, which stays pending, then
+  COMMIT. A packet issues right after COMMIT returns.
+* Expected: COMMIT is held until R1 has landed, which the forced write slot
+  bounds, and the packet reads the new R1.
+* Seen: COMMIT returns with R1 still pending, and the packet reads R1 before
+  it lands.
+* Test: an update storm under line-rate traffic with full leaves, COMMIT
+  written right after the last rule row, the COMMIT's PREADY-low time
+  measured against the bound above, and every verdict against the linear
+  search of its generation.
+
+Two earlier versions of the model passed with a planted fault, and were
+fixed before the runs above. With one access per slot and the driver acting
+only from the slot after COMMIT returned, every read of an old lookup was
+done before the driver's first write, so the reuse fault could not show. The
+model now lets an access start in the slot in which COMMIT returns, and lets
+a whole row be written in one slot, which stands for the longer walk of the
+design. With ``FORCE_WRITE`` at 2 the forced slot fell on the very slot in
+which the new generation would have issued, and the pending-row fault could
+not show either. It is now 3. Covers also showed that the first guessed
+bounds on waiting were one and two slots too loose, and the checks now use
+the exact bounds.
+
+What it leaves out
+------------------
+
+* The second tree and the quota. The quota only decides how many match
+  cycles a leaf uses, which the model chooses freely.
+* Levels 2 to 7 and branching on the key. Every node has one child.
+* NON_IP and UNPARSED packets, which take their action at issue and read no
+  memory, and backpressure on ``m_avd``, which only holds issue.
+* Row checks and PSLVERR, reset in the middle of an update, the counters and
+  the exact APB timing (an access takes at least two cycles, so the model's
+  driver is faster than a real one).
+
+What we had to decide
+---------------------
+
+Each point below is a fact the ACL's specification must state.
+
+* COMMIT is held until a slot boundary at which ``OLD_LIVE`` is clear and
+  both pending registers are empty. It takes effect and returns at that
+  boundary, and a lookup issued in the slot that begins there uses the new
+  program.
+* ``OLD_LIVE`` covers a lookup from its issue to its last rule cycle, also
+  when its leaf holds fewer rules than the quota and also for a lookup of an
+  empty root.
+* A row is judged against the contract at its last word. A COMMIT does not
+  wait for a row that is only staged, and a row whose last word follows a
+  COMMIT belongs to the next program, so the driver finishes every row
+  before it writes COMMIT.
+* The shadow root and the shadow defaults may be written at any time,
+  between the words of a row included. Only COMMIT moves them.
+* A rule row accepted in slot t lands by slot t + F + D, where F is the
+  forced-slot count (63) and D is the number of slots from an issue slot to
+  its first rule cycle, because the slot that issue leaves empty frees the
+  match stage D slots later. In the model D is 1 and rows landed exactly at
+  this bound.
+* A last word that finds the rule pending register full is held until that
+  row lands, so for at most F + D slots less the time to write the row's
+  other words. COMMIT is held for at most the longer of the same bound and
+  the lifetime of a lookup.
+* A slot that only earlier roots reach may be rewritten once a COMMIT has
+  returned and a later read of STATUS shows ``OLD_LIVE`` clear. One such read
+  releases the slots of every earlier root, not only the last one.
