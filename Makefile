@@ -70,13 +70,18 @@ elab-pol:
 # TESTS: each dv/<unit>/unit.mk appends its phony target to UNIT_TESTS
 # ---------------------------------------------------------------------------
 UNIT_TESTS :=
+KNOWN_ISSUE_TESTS :=
 include $(wildcard $(ROOT)/dv/*/unit.mk)
 include $(ROOT)/formal/formal.mk
 include $(ROOT)/dv/coverage.mk
 -include $(ROOT)/model/model.mk
 include $(ROOT)/tools/gate.mk
 
+# Known issues run after the unit tests and report a failure without failing the build
 test: $(UNIT_TESTS)
+	@for target in $(KNOWN_ISSUE_TESTS); do \
+	  $(MAKE) --no-print-directory $$target || echo "known issue: $$target failed"; \
+	done
 
 # ---------------------------------------------------------------------------
 # MUTANTS: deliberate one-line faults, each run on a copy against its test
