@@ -423,6 +423,8 @@ std::vector<Cut> rank_cuts(const std::vector<Shape> &shapes, const std::vector<u
   std::array<Scored, kChunks> progress{};
   std::array<Scored, kChunks> zoom{};
   Candidate candidate;
+  static const unsigned kTaperedCaps[kLevels] = {11, 11, 10, 8, 7, 6, 5};
+  const unsigned cap = std::min(options.width_cap, options.tapered ? kTaperedCaps[level] : kWidthMax);
 
   auto consider = [&](const Cut &cut, unsigned bits) {
     search.evaluate(cut, options.quota, candidate);
@@ -453,7 +455,7 @@ std::vector<Cut> rank_cuts(const std::vector<Shape> &shapes, const std::vector<u
     if (!search.informative(chunk)) continue;
     if (chunk == 0) {
       for (unsigned lsb = 0; lsb < kBits0; ++lsb) {
-        for (unsigned width = 1; lsb + width <= kBits0 && width <= options.width_cap; ++width) {
+        for (unsigned width = 1; lsb + width <= kBits0 && width <= cap; ++width) {
           const uint16_t bits = uint16_t(((1u << width) - 1u) << lsb);
           if (region.mask0 & bits) break;
           consider(Cut{0, uint8_t(lsb), uint8_t(width)}, kBits0);
@@ -462,7 +464,7 @@ std::vector<Cut> rank_cuts(const std::vector<Shape> &shapes, const std::vector<u
       continue;
     }
     const unsigned bits = free_bits(region, chunk);
-    const unsigned widest = std::min({bits, options.width_cap, kWidthMax});
+    const unsigned widest = std::min(bits, cap);
     for (unsigned width = 1; width <= widest; ++width) consider(Cut{uint8_t(chunk), uint8_t(bits - width), uint8_t(width)}, bits);
   }
 
@@ -753,56 +755,61 @@ Compiled compile(const std::vector<KtAclRule> &rules, const CompileOptions &opti
   Compiled best;
   unsigned best_peak = ~0u;
   std::string first_reason;
-  for (const Plan &plan : kPlans) {
-    std::array<std::vector<uint32_t>, kTrees> orders;
-    std::vector<uint8_t> tree_of(rules.size(), 0);
-    for (uint32_t i = 0; i < rules.size(); ++i) {
-      tree_of[i] = uint8_t(plan.split ? preferred_tree(rules[i]) : 0);
-      orders[tree_of[i]].push_back(i);
-    }
-    for (double weight : kWeights) {
-      Compiled attempt;
-      attempt.quota = plan.quota;
-      attempt.tree_of = tree_of;
-      bool built = true;
-      for (unsigned t = 0; t < kTrees && built; ++t) {
-        BuildOptions build;
-        build.quota = plan.quota[t];
-        build.weight = weight;
-        built = build_tree(shapes, orders[t], build, attempt.trees[t], attempt.reason);
-        if (!built) attempt.reason = "T" + std::to_string(t) + " " + attempt.reason;
+  // Narrower cuts deeper down are tried when no plan fits with the full width
+  for (const bool tapered : {false, true}) {
+    if (tapered && best.fits) break;
+    for (const Plan &plan : kPlans) {
+      std::array<std::vector<uint32_t>, kTrees> orders;
+      std::vector<uint8_t> tree_of(rules.size(), 0);
+      for (uint32_t i = 0; i < rules.size(); ++i) {
+        tree_of[i] = uint8_t(plan.split ? preferred_tree(rules[i]) : 0);
+        orders[tree_of[i]].push_back(i);
       }
-      ++best.attempts;
-      if (!built) {
-        if (first_reason.empty()) first_reason = attempt.reason;
-        continue;
-      }
-      attempt.usage = usage_of({&attempt.trees[0], &attempt.trees[1]});
-      unsigned peak = 0;
-      unsigned peak_level = 1;
-      for (unsigned level = 1; level <= kLevels; ++level) {
-        if (attempt.usage.nodes[level] > peak) {
-          peak = attempt.usage.nodes[level];
-          peak_level = level;
+      for (double weight : kWeights) {
+        Compiled attempt;
+        attempt.quota = plan.quota;
+        attempt.tree_of = tree_of;
+        bool built = true;
+        for (unsigned t = 0; t < kTrees && built; ++t) {
+          BuildOptions build;
+          build.quota = plan.quota[t];
+          build.weight = weight;
+          build.tapered = tapered;
+          built = build_tree(shapes, orders[t], build, attempt.trees[t], attempt.reason);
+          if (!built) attempt.reason = "T" + std::to_string(t) + " " + attempt.reason;
+        }
+        ++best.attempts;
+        if (!built) {
+          if (first_reason.empty()) first_reason = attempt.reason;
+          continue;
+        }
+        attempt.usage = usage_of({&attempt.trees[0], &attempt.trees[1]});
+        unsigned peak = 0;
+        unsigned peak_level = 1;
+        for (unsigned level = 1; level <= kLevels; ++level) {
+          if (attempt.usage.nodes[level] > peak) {
+            peak = attempt.usage.nodes[level];
+            peak_level = level;
+          }
+        }
+        attempt.fits = peak <= options.level_limit && attempt.usage.rule_slots <= options.slot_limit;
+        if (!attempt.fits) {
+          attempt.reason = peak > options.level_limit
+                               ? "level " + std::to_string(peak_level) + " nodes: " + std::to_string(peak) + " of "
+                                     + std::to_string(options.level_limit)
+                               : "rule slots: " + std::to_string(attempt.usage.rule_slots) + " of "
+                                     + std::to_string(options.slot_limit);
+        }
+        const unsigned rank = attempt.fits ? peak : peak + kNodes * 4;
+        if (rank < best_peak) {
+          const unsigned attempts = best.attempts;
+          best = std::move(attempt);
+          best.attempts = attempts;
+          best_peak = rank;
         }
       }
-      attempt.fits = peak <= options.level_limit && attempt.usage.rule_slots <= options.slot_limit;
-      if (!attempt.fits) {
-        attempt.reason = peak > options.level_limit
-                             ? "level " + std::to_string(peak_level) + " nodes: " + std::to_string(peak) + " of "
-                                   + std::to_string(options.level_limit)
-                             : "rule slots: " + std::to_string(attempt.usage.rule_slots) + " of "
-                                   + std::to_string(options.slot_limit);
-      }
-      const unsigned rank = attempt.fits ? peak : peak + kNodes * 4;
-      if (rank < best_peak) {
-        const unsigned attempts = best.attempts;
-        best = std::move(attempt);
-        best.attempts = attempts;
-        best_peak = rank;
-      }
+      if (best.fits && best_peak <= kNodes / 4) break;
     }
-    if (best.fits && best_peak <= kNodes / 4) break;
   }
   if (best_peak == ~0u) best.reason = first_reason;
   best.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();

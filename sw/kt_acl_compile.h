@@ -81,6 +81,7 @@ struct BuildOptions {
   unsigned quota = 3;
   double weight = 2.0;  // rows a cut may spend per rule left in oversized children
   unsigned width_cap = kWidthMax;
+  bool tapered = false;  // caps the width lower at each level further down
   unsigned tries = 3;          // cuts tried at a node from level 2 down
   unsigned long retries = 2000;  // in the whole tree
 };
