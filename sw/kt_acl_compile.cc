@@ -441,7 +441,7 @@ std::vector<Cut> rank_cuts(const std::vector<Shape> &shapes, const std::vector<u
       const double excess = std::max(0.0, double(candidate.largest) - target);
       const double pressure = options.weight * double(1u << level);
       slot = &progress[cut.chunk];
-      score = rows + pressure * candidate.oversized + pressure * excess * 64.0;
+      score = rows + pressure * candidate.oversized + pressure * excess * options.pace;
     } else {
       // a zooming cut spends at least its share of the chunk's bits
       if (cut.chunk != 0 && cut.width < (bits + levels_left - 1) / levels_left) return;
@@ -755,9 +755,15 @@ Compiled compile(const std::vector<KtAclRule> &rules, const CompileOptions &opti
   Compiled best;
   unsigned best_peak = ~0u;
   std::string first_reason;
-  // Narrower cuts deeper down are tried when no plan fits with the full width
-  for (const bool tapered : {false, true}) {
-    if (tapered && best.fits) break;
+  // When no plan fits, the plans are tried again with narrower cuts deeper
+  // down, then also with no charge for a largest child that shrinks slowly
+  struct Pass {
+    bool tapered;
+    double pace;
+  };
+  static const Pass kPasses[] = {{false, 64.0}, {true, 64.0}, {true, 0.0}};
+  for (const Pass &pass : kPasses) {
+    if (&pass != &kPasses[0] && best.fits) break;
     for (const Plan &plan : kPlans) {
       std::array<std::vector<uint32_t>, kTrees> orders;
       std::vector<uint8_t> tree_of(rules.size(), 0);
@@ -774,7 +780,8 @@ Compiled compile(const std::vector<KtAclRule> &rules, const CompileOptions &opti
           BuildOptions build;
           build.quota = plan.quota[t];
           build.weight = weight;
-          build.tapered = tapered;
+          build.tapered = pass.tapered;
+          build.pace = pass.pace;
           built = build_tree(shapes, orders[t], build, attempt.trees[t], attempt.reason);
           if (!built) attempt.reason = "T" + std::to_string(t) + " " + attempt.reason;
         }

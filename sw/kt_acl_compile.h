@@ -82,6 +82,7 @@ struct BuildOptions {
   double weight = 2.0;  // rows a cut may spend per rule left in oversized children
   unsigned width_cap = kWidthMax;
   bool tapered = false;  // caps the width lower at each level further down
+  double pace = 64.0;    // rows a cut may spend per rule its largest child keeps beyond the pace
   unsigned tries = 3;          // cuts tried at a node from level 2 down
   unsigned long retries = 2000;  // in the whole tree
 };
