@@ -96,7 +96,9 @@ those that fit, and stops early at a plan that fits with at most 512 rows
 on every level. When no plan fits, the three plans are tried again with the cut
 width capped at 11, 11, 10, 8, 7, 6 and 5 bits at levels 0 to 6. Narrow cuts
 deep in a tree cost fewer rows on the levels that hold the most blocks, at
-the price of more levels.
+the price of more levels. When that fails too, they are tried a third time
+with the same caps and without the penalty for a largest child that shrinks
+slowly, which otherwise pushes nested prefixes into wide cuts near the leaves.
 Each tree keeps, for its own rules, the first match of its own subset, so the
 first match of the whole list is always among the two leaves' candidates.
 
@@ -177,24 +179,24 @@ rule slots) at depth 8 or less. ``SEED`` selects the lists. Results of
 ====  ==================  =====  =====  =================================  =====  ======  ======
 Seed  Kind                Depth  Quota  Rows at levels 1 to 7              Slots  Time    Result
 ====  ==================  =====  =====  =================================  =====  ======  ======
-1     acl_like            8/1    3/0    512 156 408 328 536 342 46         905    2.8 s   fits
-1     firewall_like       n/a    n/a    n/a                                n/a    3.3 s   miss
-1     firewall_hosts      4/5    2/1    516 864 364 12 0 0 0               1024   25.4 s  fits
-1     ipv6_heavy          n/a    n/a    n/a                                n/a    6.1 s   miss
-1     nested_prefixes     4/1    3/0    2 8 8 0 0 0 0                      11     0.9 s   fits
+1     acl_like            8/1    3/0    512 156 408 328 536 342 46         905    1.6 s   fits
+1     firewall_like       n/a    n/a    n/a                                n/a    3.2 s   miss
+1     firewall_hosts      4/5    2/1    516 864 364 12 0 0 0               1024   14.4 s  fits
+1     ipv6_heavy          n/a    n/a    n/a                                n/a    5.6 s   miss
+1     nested_prefixes     4/1    3/0    2 8 8 0 0 0 0                      11     0.5 s   fits
 1     overlapping_ranges  1/1    3/0    0 0 0 0 0 0 0                      2      1.5 s   fits
-2     acl_like            8/1    3/0    1024 150 216 332 224 340 8         947    1.0 s   fits
-2     firewall_like       n/a    n/a    n/a                                n/a    6.3 s   miss
-2     firewall_hosts      4/5    2/1    516 864 344 30 0 0 0               1024   49.4 s  fits
-2     ipv6_heavy          n/a    n/a    n/a                                n/a    3.3 s   miss
-2     nested_prefixes     8/8    2/1    10 20 84 52 1204 3458 2304         48     0.5 s   miss
+2     acl_like            8/1    3/0    1024 150 216 332 224 340 8         947    0.9 s   fits
+2     firewall_like       n/a    n/a    n/a                                n/a    4.0 s   miss
+2     firewall_hosts      4/5    2/1    516 864 344 30 0 0 0               1024   38.7 s  fits
+2     ipv6_heavy          n/a    n/a    n/a                                n/a    4.9 s   miss
+2     nested_prefixes     8/1    3/0    2 16 16 68 64 16 32                17     0.4 s   fits
 2     overlapping_ranges  n/a    n/a    n/a                                n/a    3.4 s   miss
-3     acl_like            n/a    n/a    n/a                                n/a    2.9 s   miss
-3     firewall_like       8/1    3/0    32 82 116 312 2084 15662 5066      49     4.3 s   miss
-3     firewall_hosts      8/3    1/2    516 734 548 130 24 512 512         1024   41.0 s  fits
-3     ipv6_heavy          n/a    n/a    n/a                                n/a    2.9 s   miss
-3     nested_prefixes     8/4    2/1    4 32 24 12 256 128 128             25     0.0 s   fits
-3     overlapping_ranges  n/a    n/a    n/a                                n/a    1.4 s   miss
+3     acl_like            n/a    n/a    n/a                                n/a    3.2 s   miss
+3     firewall_like       8/1    3/0    32 82 116 312 2084 15662 5066      49     4.0 s   miss
+3     firewall_hosts      8/3    1/2    516 734 548 130 24 512 512         1024   37.5 s  fits
+3     ipv6_heavy          n/a    n/a    n/a                                n/a    6.7 s   miss
+3     nested_prefixes     8/4    2/1    4 32 24 12 256 128 128             25     0.1 s   fits
+3     overlapping_ranges  n/a    n/a    n/a                                n/a    1.5 s   miss
 ====  ==================  =====  =====  =================================  =====  ======  ======
 
 Depth counts the nodes of the longest walk of T0 and T1, the root included,
@@ -203,8 +205,10 @@ times were taken on a shared machine under load.
 
 The firewall set of the review (512 blocked hosts ahead of 512 services)
 fits at every seed, split between the trees. The ACL-like list fits at seeds
-1 and 2. At seed 1 it needed 2,300 rows at level 7 before the capped widths
-were tried. The other kinds miss in one of two ways:
+1 and 2, and the nested prefixes at every seed. Before the capped widths the
+ACL-like list at seed 1 needed 2,300 rows at level 7, and the nested prefixes
+at seed 2 needed 3,458 rows at level 6. The other kinds miss in one of two
+ways:
 
 * On depth, when some node at level 6 still holds more rules than its quota
   after any single cut. Each tree fits its share of the firewall-like list
@@ -215,15 +219,17 @@ were tried. The other kinds miss in one of two ways:
   and the overlapping ranges at seeds 2 and 3 miss the same way.
 * On the rows of level 6 or 7, when the cuts that separate the rules are
   made deep in the tree, so the same block is replicated for every path
-  that reaches it (the nested prefixes at seed 2, the firewall-like list at
-  seed 3).
+  that reaches it (the firewall-like list at seed 3).
 
-The nested-prefix list at seed 1 and the overlapping-range list at seed 1
-fit only because a rule near the top of each matches every IPv4 key or every
-key, so 11 and 2 rules reach a leaf.
+The nested-prefix lists and the overlapping-range list at seed 1 fit with
+few rules in leaves (11, 17 and 25 of the nested lists, 2 of the overlapping
+one). Within the first 30 rules of each nested list there is one that
+matches every IPv4 key, and the third rule of the overlapping list matches
+every key, so most rules after them are hidden.
 
-The capped widths are the one change of the second attempt at the fit that
-we kept. Three others were measured on the same lists and dropped:
+The capped widths and the third try are the changes of the second attempt
+at the fit that we kept. Three others were measured on the same lists,
+before the capped widths, and dropped:
 
 * Rules that hold a node above its quota at the last level were moved to the
   other tree, keeping the widest rules and moving the narrowest, and the
@@ -280,10 +286,10 @@ build.
 =========================  ====  ======  ======  ======
 Target                     Seed  Checks  Failed  Time
 =========================  ====  ======  ======  ======
-``test-acl-driver``        1     293     0       36 s
-``test-acl-driver``        2     315     0       57 s
-``test-acl-driver``        3     299     0       46 s
-``test-acl-driver-fit``    1     245     19      60 s
+``test-acl-driver``        1     293     0       28 s
+``test-acl-driver``        2     315     0       67 s
+``test-acl-driver``        3     299     0       47 s
+``test-acl-driver-fit``    1     245     18      52 s
 =========================  ====  ======  ======  ======
 
 Every program that was loaded walked to the linear search's first match on
@@ -293,8 +299,10 @@ reclaim. At seed 1 the fit suite fails on these refusals:
 
 * ``kinds``: firewall-like lists at 40, 200 and 1,024 rules, overlapping
   ranges at 200 and 1,024, IPv6-heavy at 200 and 1,024, nested prefixes at
-  200 and 1,024, and ACL-like at 1,024, each on depth or on the rows of
-  level 6. The firewall set of the review loads at every size.
+  200, and ACL-like at 1,024, each on depth or on the rows of level 6. The
+  driver test draws its lists with other seeds than ``make acl-fit`` and
+  allows the whole of each memory. The firewall set of the review loads at
+  every size.
 * ``update_sequence``: one change of the IPv6-heavy list (depth). The
   ACL-like and firewall-host sequences run 600 changes with one and two of
   them taken by full rebuild, and the full rebuild after each of the three
