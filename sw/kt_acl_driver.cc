@@ -664,7 +664,11 @@ void KtAclDriver::write_program(const Program &program, KtAclResult &result)
   for (unsigned t = 0; t < kTrees; ++t) {
     const uint64_t word = row_word(program.roots[t]);
     write(KA_REG_ROOT_LO(t), KA_NODE_LO(word));
-    write(KA_REG_ROOT_HI(t), KA_NODE_HI(word));
+    if (bus_.write32(KA_REG_ROOT_HI(t), KA_NODE_HI(word))) {
+      // a reset cleared the staged low word: stage it again
+      write(KA_REG_ROOT_LO(t), KA_NODE_LO(word));
+      write(KA_REG_ROOT_HI(t), KA_NODE_HI(word));
+    }
   }
 }
 
