@@ -42,8 +42,7 @@ acl-pcaps: $(ACL_PCAPS)/.done
 acl-pcap: $(ACL_BUILD)/ka_keys $(ACL_PCAPS)/.done
 	$(ACL_PYTHON) $(ACL_CASES)/check_acl_tshark.py --keys $(ACL_BUILD)/ka_keys --pcap-dir $(ACL_PCAPS)
 
-# HARNESS: kt_acl_top alone, driven and checked from C++. It joins UNIT_TESTS
-# once it builds and passes against the RTL.
+# HARNESS: kt_acl_top alone, driven and checked from C++
 ACL_F := $(ROOT)/rtl/kt_acl_top.f
 ACL_RTL = $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh) $(ACL_F)
 # The harness programs the RTL through the driver as well as row by row
@@ -65,6 +64,7 @@ ACL_VL_BIN := $(ACL_BUILD)/vl/tb_acl
 ACL_RUN_FLAGS = --seed $(SEED) --jobs $(ACL_JOBS) --pcap-dir $(ACL_PCAPS)
 
 .PHONY: test-acl test-acl-vl acl-targets
+UNIT_TESTS += test-acl
 
 $(ACL_SIM_BIN): $(ACL_RTL) $(ACL_SOURCES) $(ACL_HEADERS) $(ACL_DIR)/unit.mk $(ACL_DIR)/ka_backdoor.vlt
 	mkdir -p $(@D)
