@@ -803,8 +803,9 @@ module kt_acl_formal
   `KT_ASSERT_ALWAYS(avd_owed, expect_n_q == '0 || m_avd_tvalid)
 
   // ---------------------------------------------------------------------------
-  // REACHABILITY
+  // REACHED CASES
   // ---------------------------------------------------------------------------
+  // The testbench counts these and fails a run that misses one
   logic commit_after_row_q;
   logic cover_hit;
   logic cover_deep_hit;
@@ -834,24 +835,9 @@ module kt_acl_formal
   `KT_COVER(old_write, cover_old_write)
   `KT_COVER(commit_after_row, cover_commit_after_row)
 
-`ifdef KT_ACL_REACH
-  // Each reachability task keeps one of these and expects it to fail, which
-  // gives the trace that reaches the case.
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      reach_hit : assert (!cover_hit);
-      reach_deep_hit : assert (!cover_deep_hit);
-      reach_two_generations : assert (!cover_two_generations);
-      reach_old_write : assert (!cover_old_write);
-      reach_commit_after_row : assert (!cover_commit_after_row);
-    end
-  end
-`endif
-
   // ---------------------------------------------------------------------------
   // INDUCTIVE STRENGTHENING
   // ---------------------------------------------------------------------------
-`ifndef KT_ACL_NO_HELPERS
   logic [OutW-1:0] in_flight;
   logic            queue_ok;
 
@@ -877,7 +863,8 @@ module kt_acl_formal
 
   `KT_ASSERT_ALWAYS(h_program, u_walk.committed_q == prog_q && u_walk.gen_q == gen_q &&
                     u_walk.programmed_q == programmed_q)
-  `KT_ASSERT_ALWAYS(h_credits, u_out.reserved_q == in_flight)
+  `KT_ASSERT_ALWAYS(h_credits, u_out.reserved_q == in_flight &&
+                    32'(in_flight) + 32'(expect_n_q) <= OutDepth)
   `KT_ASSERT_ALWAYS(h_queue, queue_ok)
   `KT_ASSERT_ALWAYS(h_pending, (!node_wr_valid_i || node_gen == gen_q) &&
                     (!rule_wr_valid_i || rule_gen == gen_q))
@@ -886,6 +873,5 @@ module kt_acl_formal
     `KT_ASSERT_ALWAYS(h_grid, !flight[p].valid || u_walk.phase_q == KA_PHASE_W'(p % KA_SLOT))
   end
   `KT_ASSERT_ALWAYS(h_phase, u_walk.phase_q < KA_PHASE_W'(KA_SLOT))
-`endif
 
 endmodule
