@@ -777,3 +777,236 @@ What is not proved
   the serial shadow with times that never fall follows from the time rule of
   the pipe harness, by the argument under Environment.
 * Other sizes, classes above 3 and tags above two bits, as for the pipe.
+
+ACL lookup pipeline
+===================
+
+The ACL's lookup pipeline has a SymbiYosys harness at two node levels of
+eight nodes and eight rule slots. Its proof does not close yet (see Results),
+and the same properties pass in simulation. The design under proof is
+``kt_acl_walk`` (``Levels = 2``, ``Nodes = 8``), ``kt_acl_match`` (``Levels = 2``,
+``Slots = 8``) and ``kt_acl_out`` with a queue of four verdicts
+(``Depth = 4``), wired as ``kt_acl_top`` wires them, on the flop model of the
+RAM wrapper. The key store keeps its eight entries. Keys, node rows and rule
+rows keep their full widths. At these sizes a lookup reads level 1 in cycles
+2 and 3 after issue, level 2 in cycles 4 and 5, its rules in cycles 7 to 9,
+and pushes its verdict in cycle 13. Below the package's sizes the units use
+only the low bits of a child address and of a rule slot, and the harness
+does the same.
+
+``make formal-acl`` runs both tasks of ``formal/kt_acl.sby``, a base case
+from reset and an induction step, and fails on a failed, undecided, timed-out
+or broken task. ``make formal`` includes it.
+
+Harness
+-------
+
+``formal/kt_acl_formal.sv`` instantiates the three units and drives the key
+FIFO head, both pending registers, the program shadows, COMMIT and
+``m_avd_tready_i`` freely within the rules below. It holds these models of
+its own.
+
+* The committed program, the generation and PROGRAMMED, taken from the
+  shadows in the cycle that ``commit_done_o`` reports a commit.
+* A combinational walk written from the ACL lookup and ACL rules sections of
+  the specification. In the issue cycle it walks both trees of the program
+  that the key issues with (the shadows, when a commit takes effect in that
+  cycle) over the memories' contents of that cycle, and forms the candidate
+  reads, the winning rule and the whole verdict.
+* A record per lookup in flight, with its generation, the node address it
+  reads at each level of each tree, the slot of each rule read and the
+  verdict of the walk. Record p was issued p cycles ago.
+* The verdicts in issue order from their push until they leave on
+  ``m_avd``.
+
+The memories start with any contents, because no sweep defines them, and
+the walk reads them as they are.
+
+Environment
+-----------
+
+These are the only assumptions. In simulation they are assertions, so every
+simulated trace is also a trace of the proof.
+
+====================================  ==================================================
+Input                                 Rule
+====================================  ==================================================
+``rst_ni``                            low in the first cycle, free afterwards
+``key_valid_i``, ``key_i``            free
+``kind_i``                            IP, NON_IP or UNPARSED
+``node_wr_*``, ``rule_wr_*``          low in reset, held unchanged until the unit
+                                      reports the row written, a node row at level 1
+                                      or 2, no new row while COMMIT is requested, and
+                                      no pending row on the walk of a lookup issued in
+                                      this cycle or not yet past its last rule read
+``commit_req_i``                      low in reset, held until the commit takes
+                                      effect, low in the cycle after
+``shadow_i``                          free, with q0 + q1 at most 3
+``m_avd_tready_i``                    free
+====================================  ==================================================
+
+The rule for pending rows stands for the software side of slot reuse in the
+specification. A lookup's walk only visits rows that its own program reaches,
+a commit waits for the pending rows, and by property C OLD_LIVE is set exactly
+while a lookup of the previous generation is before its last read. Software
+that writes only rows that no live program reaches therefore never has a
+pending row on such a walk. The proof does not join these steps. The
+testbench does: it writes only rows that neither the live program nor,
+until OLD_LIVE reads clear after a commit, the previous program reaches, and
+checks the rule above as an assertion.
+
+Properties
+----------
+
+Each property has a clocked boolean form in the harness and a concurrent form
+in ``formal/kt_acl_sva.sv``, bound into the harness for simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - #
+     - Assertions
+     - Statement
+   * - A
+     - ``verdict_walk``
+     - Every verdict pushed to the queue equals the verdict of the
+       combinational walk of the program and the memories at its issue:
+       rule ID, action, generation, hit, NON_IP, UNPARSED, UNPROGRAMMED,
+       error, L4 state, version, port and the reserved bits.
+   * - B
+     - ``node_read_path`` (per level), ``rule_read_path``, ``rows_written``
+     - The level memories and the rule memory are read exactly when a lookup
+       in flight is due to read them by the timeline, each at the address of
+       that lookup's walk, and at no other time. The memories change only by
+       the pending rows, each written once, in the cycle the unit reports it,
+       at its own index and with its own contents. With the pending-row rule
+       every read of a lookup therefore returns the row of its own
+       generation as it stood at issue. In simulation the concurrent form
+       also compares the row each read returns with the row the walk used.
+   * - C
+     - ``rows_before_reads``, ``commit_rule``, ``old_live_exact``
+     - No lookup reads any memory while a row that was accepted in an earlier
+       generation than the lookup's is still pending. A commit takes effect
+       only with its request, with no row pending and with no lookup of an
+       earlier generation before its last read, and OLD_LIVE is set exactly
+       while such a lookup is in flight. The concurrent form states that no
+       commit takes effect between the acceptance of a row and its write.
+   * - D
+     - ``push_on_time``, ``avd_in_order``, ``avd_owed``
+     - Every lookup pushes exactly one verdict, 13 cycles after its issue,
+       and nothing else is pushed, so pushes keep issue order. ``m_avd``
+       carries the verdicts of the walk in that order, holds one whenever one
+       is owed, and carries nothing else.
+
+The ``h_*`` lemmas tie the design to the models for the induction: the
+committed program, generation and PROGRAMMED, the credits taken against the
+records in flight, the queue, its pointers and the output register against
+the owed verdicts, the slot phase against the records, and the generation of
+a pending row. The credit lemma bounds the sum of credits and queued
+verdicts in full width. The unit's own ``credit_bound`` adds them in a
+counter of ``$clog2(Depth + 1)`` bits, which wraps in unreachable states, so
+it alone does not carry the induction. The assertions of the three units that
+survive ``KT_FORMAL`` are proved as well.
+
+Results
+-------
+
+Run times are wall times on the development machine, shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``base``
+     - smtbmc, Bitwuzla
+     - BMC from reset, 16
+     - steps 0 to 14 pass, step 15 undecided
+     - step 15 still open after 14 min
+   * - ``step``
+     - smtbmc, Bitwuzla
+     - k-induction, 16
+     - windows up to 13 give counterexamples to induction, window 14
+       undecided
+     - window 14 still open after 12 min
+
+``make formal-acl`` therefore fails, which is a known issue. Each task stops
+at the job's timeout of 15 minutes and counts as failed. Neither task is a
+proof yet, and no depth is claimed for the properties.
+
+Some observations from the runs:
+
+* A lookup issued in cycle t pushes its verdict in cycle t + 13, and after
+  reset the first key issues at step 3, so the first verdict is checked at
+  step 16. A base case of 16 steps checks no verdict, and the induction needs
+  a window of at least 14 cycles unless further lemmas tie the walk's tokens,
+  the key store and the match stage to the records.
+* The base case passes steps 0 to 14 in about 2 minutes. ABC's ``bmc3`` on
+  the same model took 81 s to step 14 and had not closed step 15 after
+  5 minutes either.
+* A BMC of all assertions to depth 8 takes 31 s.
+* An earlier induction at depth 16 failed on the unit's ``credit_bound``.
+  Its 3-bit sum of queued verdicts and credits wrapped from 8 to 0 in an
+  unreachable state with a full queue, which led to the full-width bound in
+  ``h_credits``.
+* A combinational walk over a copy of the memories, updated from the pending
+  registers, made each BMC step several times slower than a walk over the
+  memories' own contents, with ``rows_written`` checking every write.
+* Selecting a row by a shift over a whole memory, instead of by comparing
+  every index, made the early steps several times slower.
+
+Simulation
+----------
+
+``formal/tb_acl_sva.sv`` drives the harness with random legal traffic in
+epochs that change the key rate, the ``m_avd`` backpressure, the row write
+rates and the commit rate. The memories start with random rows, and rare
+resets come in mid-traffic. Node rows are mostly legal internal nodes with
+aligned blocks or leaves of one rule, with some illegal and some random rows.
+Rules take their addresses and ports from small pools, so that they hit. The
+testbench writes only rows that neither the live program nor, until OLD_LIVE
+reads clear after a commit, the previous program reaches, which it learns
+from the harness. The environment rules are assertions there, and the
+testbench fails if a run never hits a rule, never hits through both levels
+of both trees, never pushes an old-generation verdict after a commit, never
+writes a row while old-generation lookups are in flight, never commits after
+waiting for a pending row, or never meets an illegal node.
+
+``make test-formal-sva`` runs it for 30,000 cycles (``ACL_FORMAL_CYCLES``) on
+each seed, and ``make test-formal-sva-vl`` does the same in Verilator. On
+seed 1 in the simulator a run checks 6,768 verdicts, with 503 hits (72
+through both levels of both trees), 2,385 node errors, 351 commits (54 after
+a pending row), 926 old-generation verdicts after a commit and 144 rows
+written beside old-generation lookups.
+
+Faults caught
+-------------
+
+One fault was run on a copy of the RTL outside the repository. With the
+commit no longer waiting for a pending rule row (``!rule_wr_valid_i``
+dropped from ``commit_fire`` in ``kt_acl_walk``), a BMC of the harness's
+assertions fails ``commit_rule`` at step 11, and the simulator (seed 1) fails
+``rule_before_commit``, ``commit_rule`` and ``h_pending``, and the unit's own
+``commit_without_rows``.
+
+What is not proved
+------------------
+
+* Properties A to D, at any depth that checks a verdict (see Results).
+* Other sizes. The harness is built at two levels of eight nodes, eight rule slots
+  and a queue of four verdicts. The full size runs in simulation
+  (``make test-acl-pipe``).
+* That software keeping the slot-reuse rule keeps every pending row off the
+  walks in flight. The proof assumes the latter and shows the OLD_LIVE and
+  commit rules it rests on, and simulation checks the step between them.
+* The key unit, the register unit and the counters. The pending registers,
+  shadows and COMMIT are reduced to the rules of the environment, and
+  ``evt_o`` and the status outputs other than OLD_LIVE are not checked.
+* Progress: that a pending row is written within its bound and that a
+  waiting commit takes effect. The units' own assertions check the bounds in
+  simulation.
+* The RAM macros (``KT_MACROS``). The proof uses the flop model.

@@ -7,7 +7,7 @@ base: mode bmc
 base: depth 16
 step: mode prove
 step: depth 16
-timeout 2400
+timeout 900
 
 [engines]
 base: smtbmc bitwuzla
