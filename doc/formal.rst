@@ -932,7 +932,7 @@ Run times are wall times on the development machine, shared with other jobs.
      - k-induction, 16
      - windows up to 13 give counterexamples to induction, window 14
        undecided
-     - window 14 still open after 12 min
+     - window 14 still open after 22 min
 
 ``make formal-acl`` therefore fails, which is a known issue. Each task stops
 at the job's timeout of 15 minutes and counts as failed. Neither task is a
@@ -949,6 +949,8 @@ Some observations from the runs:
   the same model took 81 s to step 14 and had not closed step 15 after
   5 minutes either.
 * A BMC of all assertions to depth 8 takes 31 s.
+* Yices was slower than Bitwuzla on the induction step and had reached only
+  a window of 11 after 12 minutes.
 * An earlier induction at depth 16 failed on the unit's ``credit_bound``.
   Its 3-bit sum of queued verdicts and credits wrapped from 8 to 0 in an
   unreachable state with a full queue, which led to the full-width bound in
