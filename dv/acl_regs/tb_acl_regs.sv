@@ -489,6 +489,7 @@ module tb_acl_regs;
   // Inputs change 1 ns after the edge and outputs are sampled 2 ns before it.
   // The outputs are decoded by the field positions of the specification.
   bit in_commit;  // a COMMIT with bit 0 set is in its access phase
+  localparam int HoldWatchdog = 8192;  // far above any wait the bench itself causes
   int hold_cycles = 0;
   int hold_max_seen = 0;
 
@@ -515,6 +516,9 @@ module tb_acl_regs;
                 !waiting_write()));
           hold_cycles = pready ? 0 : hold_cycles + 1;
           if (hold_cycles > hold_max_seen) hold_max_seen = hold_cycles;
+          if (hold_cycles > HoldWatchdog) begin
+            $fatal(1, "access phase to 0x%03h held for %0d cycles", paddr, hold_cycles);
+          end
         end
         check(port_mode === m_ctrl[0], "port_mode_o");
         check(shadow.root0 === m_root[0] && shadow.root1 === m_root[1], $sformatf(
@@ -594,8 +598,17 @@ module tb_acl_regs;
     return row;
   endfunction
 
+  // A row that never lands would leave the bench waiting, so the wait is cut
+  // off well past the specification's bounds
+  localparam int SettleMax = 4096;
+
   task automatic settle_rows();
-    while (m_node_pend.size() != 0 || m_rule_pend.size() != 0) step();
+    int cycles = 0;
+    while (m_node_pend.size() != 0 || m_rule_pend.size() != 0) begin
+      step();
+      cycles++;
+      if (cycles > SettleMax) $fatal(1, "pending rows not written after %0d cycles", cycles);
+    end
     step();
   endtask
 
