@@ -45,6 +45,8 @@ module kt_pol_join
   localparam int unsigned KeepCntW = $clog2(KT_KEEP_W + 1);
   localparam int unsigned MetaLevelW = $clog2(KT_META_DEPTH + 1);
   localparam int unsigned KeyDepth = 2;
+  // Sub-table 0 takes bits 10:0 of the CRC-32 and sub-table 1 bits 21:11
+  localparam int unsigned KeySetW = KP_SUBS * KP_SET_W;
   // The parser pushes a key at most five cycles after the last beat, and one
   // length record can close per cycle in that time
   localparam int unsigned InfoDepth = 8;
@@ -55,9 +57,9 @@ module kt_pol_join
   // TYPES
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                keyed;
-    logic [KP_SET_W-1:0] set;
-    logic [KP_TAG_W-1:0] tag;
+    logic                             keyed;
+    logic [KP_SUBS-1:0][KP_SET_W-1:0] set;
+    logic [KP_TAG_W-1:0]              tag;
   } key_t;
 
   typedef struct packed {
@@ -108,12 +110,12 @@ module kt_pol_join
   // ---------------------------------------------------------------------------
   // The parser's own admission limit is set to the record queue depth, which
   // the count above reaches first, so only this unit decides admission.
-  kt_cfg_t                 parser_cfg;
-  logic                    meta_push;
-  kt_meta_t                meta;
-  logic     [KP_SET_W-1:0] meta_set;
-  logic                    parser_busy;
-  kt_evt_t                 parser_evt;
+  kt_cfg_t                parser_cfg;
+  logic                   meta_push;
+  kt_meta_t               meta;
+  logic     [KeySetW-1:0] meta_set;  // one set index of each sub-table
+  logic                   parser_busy;
+  kt_evt_t                parser_evt;
 
   always_comb begin
     parser_cfg           = '0;
@@ -125,7 +127,7 @@ module kt_pol_join
   end
 
   kt_rx_parser #(
-      .SetW      (KP_SET_W),
+      .SetW      (KeySetW),
       .AdmitDepth(KP_REC_DEPTH)
   ) u_parser (
     .clk_i          (clk_i),

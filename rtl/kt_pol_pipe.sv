@@ -5,11 +5,9 @@ module kt_pol_pipe
   import kt_pkg::*;
   import kt_pol_pkg::*;
 #(
-  parameter  int unsigned Sets   = KP_SETS,
-  parameter  int unsigned Ways   = KP_WAYS,
-  localparam int unsigned SetW   = $clog2(Sets),
-  localparam int unsigned WayW   = $clog2(Ways),
-  localparam int unsigned VisitW = $clog2(Sets * Ways)
+  parameter int unsigned Sets = KP_SETS,  // sets of one sub-table
+  parameter int unsigned Ways = KP_WAYS,
+  localparam int unsigned SetW = $clog2(Sets)
 ) (
   input logic        clk_i,
   input logic        rst_ni,
@@ -35,13 +33,13 @@ module kt_pol_pipe
   output logic hold_rate_o,
 
   // Flow table
-  output logic                 tbl_rd_o,
-  output logic      [SetW-1:0] tbl_rd_set_o,
-  input  kp_entry_t [Ways-1:0] tbl_entries_i,
-  output logic                 tbl_wr_o,
-  output logic      [SetW-1:0] tbl_wr_set_o,
-  output logic      [Ways-1:0] tbl_wr_ways_o,
-  output kp_entry_t [Ways-1:0] tbl_entries_o,
+  output logic      [KP_SUBS-1:0]           tbl_rd_o,
+  output logic      [KP_SUBS-1:0][SetW-1:0] tbl_rd_sets_o,
+  input  kp_entry_t [KP_SUBS-1:0][Ways-1:0] tbl_entries_i,
+  output logic                              tbl_wr_o,
+  output logic      [   SetW-1:0]           tbl_wr_set_o,
+  output logic      [KP_SUBS-1:0][Ways-1:0] tbl_wr_ways_o,
+  output kp_entry_t [   Ways-1:0]           tbl_entries_o,
 
   // Output queue
   input  logic    out_credit_i,
@@ -55,13 +53,16 @@ module kt_pol_pipe
   output kp_evt_t evt_o
 );
 
-  localparam int unsigned Ctxs = Ways + 1;  // four ways and the shared pair
-  localparam int unsigned PairSel = Ways;
+  localparam int unsigned Subs = KP_SUBS;
+  localparam int unsigned SubW = KP_SUB_W;
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned Cands = Subs * Ways;  // ways of both candidate sets
+  localparam int unsigned CountW = $clog2(Ways + 1);
   localparam int unsigned PairW = $clog2(KP_CLASSES);
   localparam int unsigned DiffW = KP_TOL_W + KP_FRAC_W;  // a delay before the shift
   localparam int unsigned RunW = $clog2(KP_FORCE_SCRUB + 1);
   localparam int unsigned OutW = $clog2(KP_OUT_DEPTH + 1);
-  localparam int unsigned SweepW = SetW;
+  localparam int unsigned SweepW = SetW;  // both sub-tables at once
   localparam logic [64:0] StepMax = 65'(1) << KP_STEP_LOG2;
 
   typedef logic [KP_TAT_W-1:0] tat_t;
@@ -82,29 +83,30 @@ module kt_pol_pipe
   // OP RECORD
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    op_kind_e            kind;
-    logic                metered;
-    logic                keyed;
-    logic                a_en;
-    logic                b_police;  // meter B as a peak policer
-    logic                b_pace;    // meter B as a pacer
-    logic                red_drop;
-    logic [SetW-1:0]     set;
-    logic [WayW-1:0]     way;       // visited way of a scrub, chosen way of a packet
-    logic [KP_TAG_W-1:0] tag;
-    logic [PairW-1:0]    pair;
-    tat_t                now;       // t_ref for a scrub visit
-    logic [KP_TOL_W-1:0] tol_a;
-    logic [KP_TOL_W-1:0] tol_b;
-    logic [KP_INC_W-1:0] inc_a;
-    logic [KP_INC_W-1:0] inc_b;
-    logic [KT_VRD_W-1:0] vrd;
-    logic [KP_LEN_W-1:0] len;
-    logic                len_sat;
+    op_kind_e                  kind;
+    logic                      metered;
+    logic                      keyed;
+    logic                      a_en;
+    logic                      b_police;  // meter B as a peak policer
+    logic                      b_pace;    // meter B as a pacer
+    logic                      red_drop;
+    logic [Subs-1:0][SetW-1:0] set;       // candidate set of each sub-table
+    logic [SubW-1:0]           sub;       // visited or chosen sub-table
+    logic [WayW-1:0]           way;       // visited way of a scrub, chosen way of a packet
+    logic [KP_TAG_W-1:0]       tag;
+    logic [PairW-1:0]          pair;
+    tat_t                      now;       // t_ref for a scrub visit
+    logic [KP_TOL_W-1:0]       tol_a;
+    logic [KP_TOL_W-1:0]       tol_b;
+    logic [KP_INC_W-1:0]       inc_a;
+    logic [KP_INC_W-1:0]       inc_b;
+    logic [KT_VRD_W-1:0]       vrd;
+    logic [KP_LEN_W-1:0]       len;
+    logic                      len_sat;
     // Lookup result, from c3
-    logic                use_pair;
-    logic                wr_way;
-    logic                wr_pair;
+    logic                      use_pair;
+    logic                      wr_way;
+    logic                      wr_pair;
   } op_t;
 
   // ---------------------------------------------------------------------------
@@ -216,22 +218,25 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // ISSUE (c0)
   // ---------------------------------------------------------------------------
-  op_t                      op0_q;  // c1 to c3
+  op_t                     op0_q;  // c1 to c3
   // The profile fields are spent by c4 and are left for synthesis to remove
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                      op1_q;  // c4 to c6
+  op_t                     op1_q;  // c4 to c6
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     slot_open;
-  logic                     scrub_forced;
-  logic                     pkt_issue;
-  logic                     scrub_issue;
-  logic                     op_metered;
-  logic        [  RunW-1:0] run_q;
-  logic        [VisitW-1:0] scrub_q;
+  logic                    slot_open;
+  logic                    scrub_forced;
+  logic                    pkt_issue;
+  logic                    scrub_issue;
+  logic                    op_metered;
+  logic        [ RunW-1:0] run_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  kt_verdict_t              op_vrd;  // only the class selects the pair
+  kt_verdict_t             op_vrd;  // only the class selects the pair
   /* verilator lint_on UNUSEDSIGNAL */
-  op_t                      issue_op;
+  op_t                     issue_op;
+  logic        [ SubW-1:0] visit_sub_q;
+  logic        [ SetW-1:0] visit_set_q;
+  logic        [ WayW-1:0] visit_way_q;
+  logic        [PairW-1:0] visit_pair_q;
 
   assign slot_open     = phase_q == 2'd0 && state_q != ST_SWEEP;
   assign scrub_forced  = run_q == RunW'(KP_FORCE_SCRUB) && running;
@@ -253,57 +258,93 @@ module kt_pol_pipe
       issue_op.b_police = op_i.b.en && !op_i.cls.b_pacer;
       issue_op.b_pace   = op_i.b.en && op_i.cls.b_pacer;
       issue_op.red_drop = op_i.cls.red_drop;
-      issue_op.set      = op_i.rec.set[SetW-1:0];
-      issue_op.tag      = op_i.rec.tag;
-      issue_op.pair     = op_vrd.cls;
-      issue_op.now      = op_i.rec.now;
-      issue_op.tol_a    = op_i.a.tol;
-      issue_op.tol_b    = op_i.b.tol;
-      issue_op.inc_a    = op_i.a.en ? op_i.a.inc : '0;
-      issue_op.inc_b    = op_i.b.en ? op_i.b.inc : '0;
-      issue_op.vrd      = op_i.vrd;
-      issue_op.len      = op_i.rec.len;
-      issue_op.len_sat  = op_i.rec.len_sat;
+      for (int t = 0; t < Subs; t++) begin
+        issue_op.set[t] = op_i.rec.set[t][SetW-1:0];
+      end
+      issue_op.tag     = op_i.rec.tag;
+      issue_op.pair    = op_vrd.cls;
+      issue_op.now     = op_i.rec.now;
+      issue_op.tol_a   = op_i.a.tol;
+      issue_op.tol_b   = op_i.b.tol;
+      issue_op.inc_a   = op_i.a.en ? op_i.a.inc : '0;
+      issue_op.inc_b   = op_i.b.en ? op_i.b.inc : '0;
+      issue_op.vrd     = op_i.vrd;
+      issue_op.len     = op_i.rec.len;
+      issue_op.len_sat = op_i.rec.len_sat;
     end else if (scrub_issue) begin
       issue_op.kind  = KIND_SCRUB;
       issue_op.keyed = 1'b1;
-      issue_op.set   = scrub_q[VisitW-1:WayW];
-      issue_op.way   = scrub_q[WayW-1:0];
-      issue_op.pair  = PairW'(scrub_q);
+      issue_op.set   = {Subs{visit_set_q}};
+      issue_op.sub   = visit_sub_q;
+      issue_op.way   = visit_way_q;
+      issue_op.pair  = visit_pair_q;
       issue_op.now   = tref;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q   <= '0;
-      scrub_q <= '0;
+      run_q <= '0;
     end else begin
       if (scrub_issue) begin
-        run_q   <= '0;
-        scrub_q <= scrub_q + 1'b1;
+        run_q <= '0;
       end else if (pkt_issue && run_q != RunW'(KP_FORCE_SCRUB)) begin
         run_q <= run_q + 1'b1;
       end
     end
   end
 
-  assign tbl_rd_o     = (pkt_issue && op_metered && op_i.rec.keyed) || scrub_issue;
-  assign tbl_rd_set_o = pkt_issue ? op_i.rec.set[SetW-1:0] : scrub_q[VisitW-1:WayW];
+  // Visit q = Ways * (Sets * sub + set) + way, with its shared pair q mod 16
+  logic visit_last_way;
+  logic visit_last;
+
+  assign visit_last_way = visit_way_q == WayW'(Ways - 1);
+  assign visit_last     = visit_last_way && visit_set_q == SetW'(Sets - 1)
+                          && visit_sub_q == SubW'(Subs - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_sub_q  <= '0;
+      visit_set_q  <= '0;
+      visit_way_q  <= '0;
+      visit_pair_q <= '0;
+    end else if (scrub_issue) begin
+      visit_way_q  <= visit_last_way ? '0 : visit_way_q + 1'b1;
+      visit_pair_q <= visit_last ? '0 : visit_pair_q + 1'b1;
+      if (visit_last_way) begin
+        {visit_sub_q, visit_set_q} <= visit_last ? '0 : {visit_sub_q, visit_set_q} + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Subs; t++) begin
+      tbl_rd_o[t]      = (pkt_issue && op_metered && op_i.rec.keyed)
+                         || (scrub_issue && visit_sub_q == SubW'(t));
+      tbl_rd_sets_o[t] = pkt_issue ? op_i.rec.set[t][SetW-1:0] : visit_set_q;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // SET VIEW (c1)
+  // CANDIDATE VIEW (c1)
   // ---------------------------------------------------------------------------
   // Valid bit and tag come from the op one slot older when it writes the
   // way, because its writeback lands after this op's read. That op decided
   // at its c3, so its record holds the answer now. Its TATs follow at c2.
+  // Way c of the view is way c mod Ways of sub-table c / Ways.
   logic                  uses_table;
   logic                  view_load;
-  logic [      Ways-1:0] view_valid_q;
-  logic [      Ways-1:0] view_match_q;
-  logic [      Ways-1:0] view_byp_q;
-  tat_t [      Ways-1:0] view_ta_q;
-  tat_t [      Ways-1:0] view_tb_q;
+  logic                  older_pkt;
+  logic [     Cands-1:0] cand_byp;
+  logic [     Cands-1:0] cand_valid;
+  logic [     Cands-1:0] cand_match;
+  logic [     Cands-1:0] cand_first;  // lowest hit, sub-table 0 first
+  logic [     Cands-1:0] view_valid_q;
+  logic [     Cands-1:0] view_match_q;
+  logic [     Cands-1:0] view_hit_q;
+  logic [     Cands-1:0] view_byp_q;
+  tat_t [     Cands-1:0] view_ta_q;
+  tat_t [     Cands-1:0] view_tb_q;
   logic                  pair_valid_q;
   logic                  pair_byp_q;
   tat_t                  pair_ta_q;
@@ -314,26 +355,48 @@ module kt_pol_pipe
   logic [KP_CLASSES-1:0] pairs_valid_q;
   tat_t [KP_CLASSES-1:0] pairs_ta_q;
   tat_t [KP_CLASSES-1:0] pairs_tb_q;
-  logic                  older_pkt;
 
   assign uses_table = op0_q.kind == KIND_SCRUB || (op0_q.kind == KIND_PKT && op0_q.metered);
   assign view_load  = phase_q == 2'd1 && uses_table;
   assign older_pkt  = op1_q.kind == KIND_PKT;
 
+  always_comb begin
+    for (int t = 0; t < Subs; t++) begin
+      for (int w = 0; w < Ways; w++) begin
+        cand_byp[t*Ways+w] = op1_q.wr_way && op1_q.sub == SubW'(t) && op1_q.set[t] == op0_q.set[t]
+                             && op1_q.way == WayW'(w);
+        if (cand_byp[t*Ways+w]) begin
+          cand_valid[t*Ways+w] = older_pkt;
+          cand_match[t*Ways+w] = op1_q.tag == op0_q.tag;
+        end else begin
+          cand_valid[t*Ways+w] = tbl_entries_i[t][w].valid;
+          cand_match[t*Ways+w] = tbl_entries_i[t][w].tag == op0_q.tag;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    cand_first = '0;
+    for (int c = Cands - 1; c >= 0; c--) begin
+      if (cand_valid[c] && cand_match[c]) begin
+        cand_first    = '0;
+        cand_first[c] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (view_load) begin
-      for (int w = 0; w < Ways; w++) begin
-        if (op1_q.wr_way && op1_q.set == op0_q.set && op1_q.way == WayW'(w)) begin
-          view_valid_q[w] <= older_pkt;
-          view_match_q[w] <= op1_q.tag == op0_q.tag;
-          view_byp_q[w]   <= older_pkt;
-        end else begin
-          view_valid_q[w] <= tbl_entries_i[w].valid;
-          view_match_q[w] <= tbl_entries_i[w].tag == op0_q.tag;
-          view_byp_q[w]   <= 1'b0;
+      view_valid_q <= cand_valid;
+      view_match_q <= cand_match;
+      view_hit_q   <= cand_first;
+      view_byp_q   <= cand_byp & {Cands{older_pkt}};
+      for (int t = 0; t < Subs; t++) begin
+        for (int w = 0; w < Ways; w++) begin
+          view_ta_q[t*Ways+w] <= tbl_entries_i[t][w].tat_a;
+          view_tb_q[t*Ways+w] <= tbl_entries_i[t][w].tat_b;
         end
-        view_ta_q[w] <= tbl_entries_i[w].tat_a;
-        view_tb_q[w] <= tbl_entries_i[w].tat_b;
       end
       if (op1_q.wr_pair && op1_q.pair == op0_q.pair) begin
         pair_valid_q <= older_pkt;
@@ -352,45 +415,85 @@ module kt_pol_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // DIFFERENCES (c2)
+  // DIFFERENCES AND IDLE WAYS (c2)
   // ---------------------------------------------------------------------------
   // The result of the op one slot older was registered at the end of c1 and
   // replaces a bypassed way or pair here. This closes one flow's TAT loop in
   // three cycles: difference, compare and choice, update. Differences and
   // sums are formed on the result and on the view in parallel and selected
   // after the adders, which keeps the bypass select off the carry chains.
+  // Only the hit way and the shared pair go on as contexts, because an
+  // inserted way starts new. Every way keeps its d(TAT, now) > 0 bits for the
+  // busy count.
+  localparam int unsigned Ctxs = 2;  // hit way and shared pair
+  localparam int unsigned WaySel = 0;
+  localparam int unsigned PairSel = 1;
+
   tat_t            res_ta_q;
   tat_t            res_tb_q;
   logic            diff_load;
+  logic            res_above_a;
+  logic            res_above_b;
+  tat_t            hit_ta;
+  tat_t            hit_tb;
   logic [Ctxs-1:0] ctx_byp;
   tat_t [Ctxs-1:0] ctx_ta;
   tat_t [Ctxs-1:0] ctx_tb;
   tat_t res_d_a, res_d_b, res_sum_a, res_sum_b;
-  tat_t [Ctxs-1:0] tat_a_q;
-  tat_t [Ctxs-1:0] tat_b_q;
-  tat_t [Ctxs-1:0] d_a_q;
-  tat_t [Ctxs-1:0] d_b_q;
-  tat_t [Ctxs-1:0] sum_a_q;
-  tat_t [Ctxs-1:0] sum_b_q;
+  tat_t [ Ctxs-1:0] tat_a_q;
+  tat_t [ Ctxs-1:0] tat_b_q;
+  tat_t [ Ctxs-1:0] d_a_q;
+  tat_t [ Ctxs-1:0] d_b_q;
+  tat_t [ Ctxs-1:0] sum_a_q;
+  tat_t [ Ctxs-1:0] sum_b_q;
+  logic [ Ctxs-1:0] ctx_above_a_q;
+  logic [ Ctxs-1:0] ctx_above_b_q;
+  logic [Cands-1:0] above_a_q;  // d(TAT, now) > 0 of each way
+  logic [Cands-1:0] above_b_q;
 
-  assign diff_load = phase_q == 2'd2 && uses_table;
-  assign ctx_byp   = {pair_byp_q, view_byp_q};
-  assign ctx_ta    = {pair_ta_q, view_ta_q};
-  assign ctx_tb    = {pair_tb_q, view_tb_q};
-  assign res_d_a   = res_ta_q - now_q;
-  assign res_d_b   = res_tb_q - now_q;
-  assign res_sum_a = res_ta_q + tat_t'(op0_q.inc_a);
-  assign res_sum_b = res_tb_q + tat_t'(op0_q.inc_b);
+  // d(tat, now) > 0, with the zero test on the operands beside the carry chain
+  function automatic logic later(tat_t tat, tat_t now);
+    tat_t diff;
+    diff = tat - now;
+    return !diff[KP_TAT_W-1] && tat != now;
+  endfunction
+
+  assign diff_load   = phase_q == 2'd2 && uses_table;
+  assign res_d_a     = res_ta_q - now_q;
+  assign res_d_b     = res_tb_q - now_q;
+  assign res_sum_a   = res_ta_q + tat_t'(op0_q.inc_a);
+  assign res_sum_b   = res_tb_q + tat_t'(op0_q.inc_b);
+  assign res_above_a = later(res_ta_q, now_q);
+  assign res_above_b = later(res_tb_q, now_q);
+
+  always_comb begin
+    hit_ta = '0;
+    hit_tb = '0;
+    for (int c = 0; c < Cands; c++) begin
+      hit_ta = hit_ta | (view_ta_q[c] & {KP_TAT_W{view_hit_q[c]}});
+      hit_tb = hit_tb | (view_tb_q[c] & {KP_TAT_W{view_hit_q[c]}});
+    end
+  end
+
+  assign ctx_byp = {pair_byp_q, |(view_hit_q & view_byp_q)};
+  assign ctx_ta  = {pair_ta_q, hit_ta};
+  assign ctx_tb  = {pair_tb_q, hit_tb};
 
   always_ff @(posedge clk_i) begin
     if (diff_load) begin
       for (int c = 0; c < Ctxs; c++) begin
-        tat_a_q[c] <= ctx_byp[c] ? res_ta_q : ctx_ta[c];
-        tat_b_q[c] <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
-        d_a_q[c]   <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
-        d_b_q[c]   <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
-        sum_a_q[c] <= ctx_byp[c] ? res_sum_a : ctx_ta[c] + tat_t'(op0_q.inc_a);
-        sum_b_q[c] <= ctx_byp[c] ? res_sum_b : ctx_tb[c] + tat_t'(op0_q.inc_b);
+        tat_a_q[c]       <= ctx_byp[c] ? res_ta_q : ctx_ta[c];
+        tat_b_q[c]       <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
+        d_a_q[c]         <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
+        d_b_q[c]         <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
+        sum_a_q[c]       <= ctx_byp[c] ? res_sum_a : ctx_ta[c] + tat_t'(op0_q.inc_a);
+        sum_b_q[c]       <= ctx_byp[c] ? res_sum_b : ctx_tb[c] + tat_t'(op0_q.inc_b);
+        ctx_above_a_q[c] <= ctx_byp[c] ? res_above_a : later(ctx_ta[c], now_q);
+        ctx_above_b_q[c] <= ctx_byp[c] ? res_above_b : later(ctx_tb[c], now_q);
+      end
+      for (int c = 0; c < Cands; c++) begin
+        above_a_q[c] <= view_byp_q[c] ? res_above_a : later(view_ta_q[c], now_q);
+        above_b_q[c] <= view_byp_q[c] ? res_above_b : later(view_tb_q[c], now_q);
       end
     end
   end
@@ -398,53 +501,70 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // LOOKUP (c3)
   // ---------------------------------------------------------------------------
-  logic [Ctxs-1:0] above_a;  // d > 0
-  logic [Ctxs-1:0] above_b;
+  logic [Cands-1:0] busy;  // valid and not idle
+  logic [Cands-1:0] way_free;
+  logic [Cands-1:0] way_idle;
+  logic [Subs-1:0] sub_free;  // the sub-table's set has an invalid way
+  logic [Subs-1:0][WayW-1:0] free_way;
+  logic [Subs-1:0][WayW-1:0] idle_way;
+  logic [Subs-1:0][CountW-1:0] busy_count;
+  logic [WayW-1:0] hit_way;
+  logic [SubW-1:0] hit_sub;
+  logic [SubW-1:0] pick_sub;
+  logic [WayW-1:0] pick_way;
+  logic any_hit, all_busy;
   logic [Ctxs-1:0] conf_a;  // d <= tolerance
   logic [Ctxs-1:0] conf_b;
-  logic [Ways-1:0] hit_vec;
-  logic [Ways-1:0] idle_vec;
-  logic [WayW-1:0] hit_way, free_way, idle_way, pkt_way;
-  logic any_hit, any_free, any_idle;
   logic [KP_TAT_W:0] lim_a, lim_b;
 
   assign lim_a = (KP_TAT_W + 1)'({op0_q.tol_a, KP_FRAC_W'(0)});
   assign lim_b = (KP_TAT_W + 1)'({op0_q.tol_b, KP_FRAC_W'(0)});
 
   for (genvar c = 0; c < Ctxs; c++) begin : g_compare
-    assign above_a[c] = !d_a_q[c][KP_TAT_W-1] && d_a_q[c] != '0;
-    assign above_b[c] = !d_b_q[c][KP_TAT_W-1] && d_b_q[c] != '0;
-    assign conf_a[c]  = $signed({d_a_q[c][KP_TAT_W-1], d_a_q[c]}) <= $signed(lim_a);
-    assign conf_b[c]  = $signed({d_b_q[c][KP_TAT_W-1], d_b_q[c]}) <= $signed(lim_b);
+    assign conf_a[c] = $signed({d_a_q[c][KP_TAT_W-1], d_a_q[c]}) <= $signed(lim_a);
+    assign conf_b[c] = $signed({d_b_q[c][KP_TAT_W-1], d_b_q[c]}) <= $signed(lim_b);
   end
 
-  assign hit_vec  = view_valid_q & view_match_q;
-  assign idle_vec = view_valid_q & ~above_a[Ways-1:0] & ~above_b[Ways-1:0];
+  assign busy     = view_valid_q & (above_a_q | above_b_q);
+  assign way_free = ~view_valid_q;
+  assign way_idle = view_valid_q & ~busy;
+  assign any_hit  = |view_hit_q;
+  assign all_busy = &busy;
 
+  // Busy count and lowest free and idle way of each candidate set
   always_comb begin
-    hit_way  = '0;
-    free_way = '0;
-    idle_way = '0;
-    any_hit  = 1'b0;
-    any_free = 1'b0;
-    any_idle = 1'b0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (hit_vec[w]) begin
-        hit_way = WayW'(w);
-        any_hit = 1'b1;
-      end
-      if (!view_valid_q[w]) begin
-        free_way = WayW'(w);
-        any_free = 1'b1;
-      end
-      if (idle_vec[w]) begin
-        idle_way = WayW'(w);
-        any_idle = 1'b1;
+    for (int t = 0; t < Subs; t++) begin
+      busy_count[t] = '0;
+      free_way[t]   = '0;
+      idle_way[t]   = '0;
+      sub_free[t]   = 1'b0;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        busy_count[t] = busy_count[t] + CountW'(busy[t*Ways+w]);
+        if (way_free[t*Ways+w]) begin
+          free_way[t] = WayW'(w);
+          sub_free[t] = 1'b1;
+        end
+        if (way_idle[t*Ways+w]) begin
+          idle_way[t] = WayW'(w);
+        end
       end
     end
   end
 
-  assign pkt_way = any_hit ? hit_way : (any_free ? free_way : idle_way);
+  always_comb begin
+    hit_way = '0;
+    hit_sub = '0;
+    for (int c = 0; c < Cands; c++) begin
+      if (view_hit_q[c]) begin
+        hit_way = WayW'(c % Ways);
+        hit_sub = SubW'(c / Ways);
+      end
+    end
+  end
+
+  // Fewer busy ways wins, sub-table 0 on a tie
+  assign pick_sub = SubW'(busy_count[1] < busy_count[0]);
+  assign pick_way = sub_free[pick_sub] ? free_way[pick_sub] : idle_way[pick_sub];
 
   // Chosen context for the meter
   typedef struct packed {
@@ -455,56 +575,52 @@ module kt_pol_pipe
     logic [KP_DELAY_W-1:0] delay;  // d(TAT, now) in whole ns
   } meter_in_t;
 
-  logic            look_en;
-  logic            look_pkt;
-  logic            use_pair;
-  logic            fresh;
-  logic            scrub_way;
-  logic            scrub_pair;
-  logic [WayW-1:0] look_way;
-  logic [Ctxs-1:0] sel;
-  logic [Ways-1:0] way_above_a;
-  logic [Ways-1:0] way_above_b;
+  logic             look_en;
+  logic             look_pkt;
+  logic             use_pair;
+  logic             fresh;
+  logic             scrub_way;
+  logic             scrub_pair;
+  logic [ SubW-1:0] look_sub;
+  logic [ WayW-1:0] look_way;
+  logic [ Ctxs-1:0] sel;
+  logic [Cands-1:0] visit;
   meter_in_t mtr_a_d, mtr_b_d, mtr_b_q;
   /* verilator lint_off UNUSEDSIGNAL */
   meter_in_t mtr_a_q;  // meter A never paces, so its difference is not used
   /* verilator lint_on UNUSEDSIGNAL */
   op_t       look_op;
 
-  assign look_en = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
+  assign look_en  = phase_q == 2'd0 && op0_q.kind != KIND_NONE;
   assign look_pkt = op0_q.kind == KIND_PKT && op0_q.metered;
-  assign way_above_a = above_a[Ways-1:0];
-  assign way_above_b = above_b[Ways-1:0];
+  assign visit    = Cands'(1) << (int'(op0_q.sub) * Ways + int'(op0_q.way));
 
   always_comb begin
     use_pair   = 1'b0;
     fresh      = 1'b0;
+    look_sub   = op0_q.sub;
     look_way   = op0_q.way;
     scrub_way  = 1'b0;
     scrub_pair = 1'b0;
     if (op0_q.kind == KIND_SCRUB) begin
-      scrub_way  = view_valid_q[op0_q.way] && !way_above_a[op0_q.way] && !way_above_b[op0_q.way];
-      scrub_pair = pair_valid_q && !above_a[PairSel] && !above_b[PairSel];
+      scrub_way  = |(visit & way_idle);
+      scrub_pair = pair_valid_q && !ctx_above_a_q[PairSel] && !ctx_above_b_q[PairSel];
     end else if (look_pkt) begin
-      if (!op0_q.keyed || !(any_hit || any_free || any_idle)) begin
+      if (!op0_q.keyed || (!any_hit && all_busy)) begin
         use_pair = 1'b1;
         fresh    = !pair_valid_q;
+      end else if (any_hit) begin
+        look_sub = hit_sub;
+        look_way = hit_way;
       end else begin
-        look_way = pkt_way;
-        fresh    = !any_hit;
+        look_sub = pick_sub;
+        look_way = pick_way;
+        fresh    = 1'b1;
       end
     end
   end
 
-  // One-hot select over the four ways and the pair
-  always_comb begin
-    sel = '0;
-    if (use_pair) begin
-      sel[PairSel] = 1'b1;
-    end else begin
-      sel[Ways-1:0] = Ways'(1) << look_way;
-    end
-  end
+  assign sel = use_pair ? Ctxs'(1) << PairSel : Ctxs'(1) << WaySel;
 
   always_comb begin
     mtr_a_d      = '0;
@@ -513,12 +629,12 @@ module kt_pol_pipe
     mtr_b_d.conf = 1'b1;
     for (int c = 0; c < Ctxs; c++) begin
       if (!fresh && sel[c]) begin
-        mtr_a_d.above = above_a[c];
+        mtr_a_d.above = ctx_above_a_q[c];
         mtr_a_d.conf  = conf_a[c];
         mtr_a_d.tat   = tat_a_q[c];
         mtr_a_d.sum   = sum_a_q[c];
         mtr_a_d.delay = d_a_q[c][DiffW-1:KP_FRAC_W];
-        mtr_b_d.above = above_b[c];
+        mtr_b_d.above = ctx_above_b_q[c];
         mtr_b_d.conf  = conf_b[c];
         mtr_b_d.tat   = tat_b_q[c];
         mtr_b_d.sum   = sum_b_q[c];
@@ -529,6 +645,7 @@ module kt_pol_pipe
 
   always_comb begin
     look_op          = op0_q;
+    look_op.sub      = look_sub;
     look_op.way      = look_way;
     look_op.use_pair = use_pair;
     look_op.wr_way   = (look_pkt && !use_pair) || scrub_way;
@@ -693,11 +810,13 @@ module kt_pol_pipe
     end
   end
 
+  // The sweep clears one set index in both sub-tables per cycle
   always_comb begin
-    tbl_wr_o      = wb_we_q || state_q == ST_SWEEP;
-    tbl_wr_set_o  = op1_q.set;
-    tbl_wr_ways_o = Ways'(1) << op1_q.way;
-    tbl_entries_o = {Ways{wb_entry}};
+    tbl_wr_o                 = wb_we_q || state_q == ST_SWEEP;
+    tbl_wr_set_o             = op1_q.set[op1_q.sub];
+    tbl_wr_ways_o            = '0;
+    tbl_wr_ways_o[op1_q.sub] = Ways'(1) << op1_q.way;
+    tbl_entries_o            = {Ways{wb_entry}};
     if (state_q == ST_SWEEP) begin
       tbl_wr_set_o  = sweep_q;
       tbl_wr_ways_o = '1;
@@ -738,16 +857,25 @@ module kt_pol_pipe
   `KT_ASSERT_ALWAYS(no_wb_in_sweep, !wb_we_q || state_q != ST_SWEEP)
   `KT_ASSERT_ALWAYS(no_table_write_phase0, !tbl_wr_o || phase_q != 2'd0 || state_q == ST_SWEEP)
   `KT_ASSERT_ALWAYS(push_phase, !push_q || phase_q == 2'd2)
-  `KT_ASSERT_ALWAYS(
-      one_way_per_flow,
-      !(look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed) || (hit_vec & (hit_vec - 1'b1)) == '0)
+  // Keys that share one candidate set and the tag can hit in both sets, so
+  // the rule holds per set
+  logic [Subs-1:0][Ways-1:0] set_hits;
+
+  assign set_hits = view_valid_q & view_match_q;
+
+  for (genvar t = 0; t < Subs; t++) begin : g_one_way
+    `KT_ASSERT_ALWAYS(one_way_per_set,
+                      !(look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed)
+                                       || (set_hits[t] & (set_hits[t] - 1'b1)) == '0)
+  end
+  `KT_ASSERT_ALWAYS(hit_one_hot, !look_live_q || (view_hit_q & (view_hit_q - 1'b1)) == '0)
   `KT_ASSERT_ALWAYS(scrub_only_in_run, !scrub_issue || running)
   `KT_ASSERT_KNOWN(ctrl_known, {op_ready_o, out_reserve_o, out_push_o, tbl_rd_o, tbl_wr_o,
                                 hold_first_o, hold_rate_o, init_done_o, step_busy_o})
   `KT_ASSERT(result_known, out_push_o |-> !$isunknown(out_pvd_o))
 
   `KT_COVER(hit_bypassed,
-            look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed && |(hit_vec & view_byp_q))
+            look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed && |(view_hit_q & view_byp_q))
   `KT_COVER(pair_bypassed, look_live_q && pair_byp_q)
   `KT_COVER(shared_on_full_set, meter_en && op1_q.keyed && op1_q.use_pair)
   `KT_COVER(scrub_clears_way, phase_q == 2'd1 && op1_q.kind == KIND_SCRUB && op1_q.wr_way)

@@ -12,16 +12,15 @@ package kt_pol_pkg;
   // ---------------------------------------------------------------------------
   // FLOW TABLE
   // ---------------------------------------------------------------------------
-  localparam int unsigned KP_SETS = 4096;
+  localparam int unsigned KP_SUBS = 2;  // sub-tables, one candidate set of a flow in each
+  localparam int unsigned KP_SUB_W = $clog2(KP_SUBS);
+  localparam int unsigned KP_SETS = 2048;  // sets of one sub-table
   localparam int unsigned KP_SET_W = $clog2(KP_SETS);
-  localparam int unsigned KP_WAYS = 4;
+  localparam int unsigned KP_WAYS = 6;
   localparam int unsigned KP_WAY_W = $clog2(KP_WAYS);
-  localparam int unsigned KP_PAIRS = KP_SETS * KP_WAYS;
+  localparam int unsigned KP_PAIRS = KP_SUBS * KP_SETS * KP_WAYS;
   localparam int unsigned KP_PAIR_W = $clog2(KP_PAIRS);
   localparam int unsigned KP_TAG_W = 24;
-  localparam int unsigned KP_ROWS = 2;  // macro rows, set bit 11
-  localparam int unsigned KP_ROW_DEPTH = KP_SETS / KP_ROWS;
-  localparam int unsigned KP_ROW_ADDR_W = $clog2(KP_ROW_DEPTH);
 
   // ---------------------------------------------------------------------------
   // TIME AND METERS
@@ -103,12 +102,12 @@ package kt_pol_pkg;
   // JOIN RECORD (one per frame, pushed at TLAST)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                keyed;
-    logic [KP_SET_W-1:0] set;
-    logic [KP_TAG_W-1:0] tag;
-    logic [KP_LEN_W-1:0] len;
-    logic                len_sat;
-    logic [KP_TAT_W-1:0] now;      // first-beat time in TAT units
+    logic                             keyed;
+    logic [KP_SUBS-1:0][KP_SET_W-1:0] set;      // candidate set of each sub-table
+    logic [KP_TAG_W-1:0]              tag;
+    logic [KP_LEN_W-1:0]              len;
+    logic                             len_sat;
+    logic [KP_TAT_W-1:0]              now;      // first-beat time in TAT units
   } kp_rec_t;
 
   // ---------------------------------------------------------------------------

@@ -62,40 +62,40 @@ module kt_pol_top
   // ---------------------------------------------------------------------------
   // SIGNALS
   // ---------------------------------------------------------------------------
-  kp_cfg_t                        cfg;
-  kp_class_map_t                  class_map;
-  kp_profile_set_t                profiles;
-  logic            [KP_TOL_W-1:0] max_tol;
-  logic                           init_done;
-  logic                           step_busy;
+  kp_cfg_t                                      cfg;
+  kp_class_map_t                                class_map;
+  kp_profile_set_t                              profiles;
+  logic            [KP_TOL_W-1:0]               max_tol;
+  logic                                         init_done;
+  logic                                         step_busy;
 
-  logic                           rec_valid;
-  kp_rec_t                        rec;
-  logic                           rec_pop;
-  logic                           oldest_valid;
-  logic            [KP_TAT_W-1:0] oldest_now;
-  logic                           join_empty;
-  logic                           hold_first;
+  logic                                         rec_valid;
+  kp_rec_t                                      rec;
+  logic                                         rec_pop;
+  logic                                         oldest_valid;
+  logic            [KP_TAT_W-1:0]               oldest_now;
+  logic                                         join_empty;
+  logic                                         hold_first;
 
-  logic                           op_valid;
-  kp_op_t                         op;
-  logic                           op_ready;
-  logic                           held_valid;
-  logic            [KP_TAT_W-1:0] held_now;
-  logic                           rate_hold;
+  logic                                         op_valid;
+  kp_op_t                                       op;
+  logic                                         op_ready;
+  logic                                         held_valid;
+  logic            [KP_TAT_W-1:0]               held_now;
+  logic                                         rate_hold;
 
-  logic                           tbl_rd;
-  logic            [KP_SET_W-1:0] tbl_rd_set;
-  kp_entry_t       [ KP_WAYS-1:0] tbl_rd_entries;
-  logic                           tbl_wr;
-  logic            [KP_SET_W-1:0] tbl_wr_set;
-  logic            [ KP_WAYS-1:0] tbl_wr_ways;
-  kp_entry_t       [ KP_WAYS-1:0] tbl_wr_entries;
+  logic            [ KP_SUBS-1:0]               tbl_rd;
+  logic            [ KP_SUBS-1:0][KP_SET_W-1:0] tbl_rd_sets;
+  kp_entry_t       [ KP_SUBS-1:0][ KP_WAYS-1:0] tbl_rd_entries;
+  logic                                         tbl_wr;
+  logic            [KP_SET_W-1:0]               tbl_wr_set;
+  logic            [ KP_SUBS-1:0][ KP_WAYS-1:0] tbl_wr_ways;
+  kp_entry_t       [ KP_WAYS-1:0]               tbl_wr_entries;
 
-  logic                           out_credit;
-  logic                           out_reserve;
-  logic                           out_push;
-  kp_pvd_t                        out_pvd;
+  logic                                         out_credit;
+  logic                                         out_reserve;
+  logic                                         out_push;
+  kp_pvd_t                                      out_pvd;
 
   kp_evt_t evt_join, evt_rate, evt_pipe, evt_out, evt_all;
 
@@ -173,7 +173,7 @@ module kt_pol_top
     .hold_first_o  (hold_first),
     .hold_rate_o   (rate_hold),
     .tbl_rd_o      (tbl_rd),
-    .tbl_rd_set_o  (tbl_rd_set),
+    .tbl_rd_sets_o (tbl_rd_sets),
     .tbl_entries_i (tbl_rd_entries),
     .tbl_wr_o      (tbl_wr),
     .tbl_wr_set_o  (tbl_wr_set),
@@ -192,7 +192,7 @@ module kt_pol_top
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
     .rd_i        (tbl_rd),
-    .rd_set_i    (tbl_rd_set),
+    .rd_sets_i   (tbl_rd_sets),
     .rd_entries_o(tbl_rd_entries),
     .wr_i        (tbl_wr),
     .wr_set_i    (tbl_wr_set),
