@@ -92,7 +92,8 @@ package kt_pol_join_ref_pkg;
       key = frame_key(frame, parsed);
       crc_set = crc_reflected(key, PolyIeee);
       crc_tag = crc_reflected(key, PolyCastagnoli);
-      expected.rec.set = KP_SET_W'(crc_set);
+      expected.rec.set[0] = crc_set[10:0];
+      expected.rec.set[1] = crc_set[21:11];
       expected.rec.tag = KP_TAG_W'(crc_tag);
       // The parser reference hashes its own copy of the key
       if (KT_SET_W'(crc_set) != parsed.meta.set || KT_TAG_W'(crc_tag) != parsed.meta.tag) begin

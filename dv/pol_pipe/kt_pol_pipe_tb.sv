@@ -14,7 +14,8 @@ module kt_pol_pipe_tb
   output logic                op_ready_o,
   input  logic [KT_VRD_W-1:0] op_vrd_i,
   input  logic                op_keyed_i,
-  input  logic [KP_SET_W-1:0] op_set_i,
+  input  logic [KP_SET_W-1:0] op_set0_i,
+  input  logic [KP_SET_W-1:0] op_set1_i,
   input  logic [KP_TAG_W-1:0] op_tag_i,
   input  logic [KP_LEN_W-1:0] op_len_i,
   input  logic                op_len_sat_i,
@@ -69,18 +70,27 @@ module kt_pol_pipe_tb
   output logic       evt_other_o,
 
   // Scrubber position and a scrub visit right behind a write of its way
-  output logic [KP_PAIR_W-1:0] scrub_ptr_o,
-  output logic                 scrub_behind_write_o
+  output logic [ KP_SUB_W-1:0] scrub_sub_o,
+  output logic [ KP_SET_W-1:0] scrub_set_o,
+  output logic [ KP_WAY_W-1:0] scrub_way_o,
+  output logic                 scrub_behind_write_o,
+  output logic [ KP_SUB_W-1:0] scrub_behind_write_sub_o,
+
+  // Lookup of a keyed packet at c3: a hit, and the sub-table it used
+  output logic look_o,
+  output logic look_hit_o,
+  output logic look_sub_o,
+  output logic look_shared_o
 );
 
   kp_op_t                     op;
   kp_pvd_t                    pvd;
   kp_evt_t                    evt;
-  logic                       tbl_rd;
-  logic        [KP_SET_W-1:0] tbl_rd_set;
-  kp_entry_t   [ KP_WAYS-1:0] tbl_rd_entries;
+  logic [KP_SUBS-1:0] tbl_rd;
+  logic [KP_SUBS-1:0][KP_SET_W-1:0] tbl_rd_sets;
+  kp_entry_t [KP_SUBS-1:0][KP_WAYS-1:0] tbl_rd_entries;
   logic        [KP_SET_W-1:0] tbl_wr_set;
-  logic        [ KP_WAYS-1:0] tbl_wr_ways;
+  logic [KP_SUBS-1:0][KP_WAYS-1:0] tbl_wr_ways;
   kp_entry_t   [ KP_WAYS-1:0] tbl_wr_entries;
   kt_verdict_t                vrd;
 
@@ -93,7 +103,8 @@ module kt_pol_pipe_tb
     op              = '0;
     op.vrd          = op_vrd_i;
     op.rec.keyed    = op_keyed_i;
-    op.rec.set      = op_set_i;
+    op.rec.set[0]   = op_set0_i;
+    op.rec.set[1]   = op_set1_i;
     op.rec.tag      = op_tag_i;
     op.rec.len      = op_len_i;
     op.rec.len_sat  = op_len_sat_i;
@@ -131,7 +142,7 @@ module kt_pol_pipe_tb
     .hold_first_o  (hold_first_o),
     .hold_rate_o   (hold_rate_o),
     .tbl_rd_o      (tbl_rd),
-    .tbl_rd_set_o  (tbl_rd_set),
+    .tbl_rd_sets_o (tbl_rd_sets),
     .tbl_entries_i (tbl_rd_entries),
     .tbl_wr_o      (tbl_wr_o),
     .tbl_wr_set_o  (tbl_wr_set),
@@ -150,7 +161,7 @@ module kt_pol_pipe_tb
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .rd_i        (tbl_rd),
-    .rd_set_i    (tbl_rd_set),
+    .rd_sets_i   (tbl_rd_sets),
     .rd_entries_o(tbl_rd_entries),
     .wr_i        (tbl_wr_o),
     .wr_set_i    (tbl_wr_set),
@@ -190,10 +201,19 @@ module kt_pol_pipe_tb
   // ---------------------------------------------------------------------------
   // PROBES
   // ---------------------------------------------------------------------------
-  assign scrub_ptr_o = u_pipe.scrub_q;
+  assign scrub_sub_o = u_pipe.visit_sub_q;
+  assign scrub_set_o = u_pipe.visit_set_q;
+  assign scrub_way_o = u_pipe.visit_way_q;
   assign scrub_behind_write_o = u_pipe.look_en && u_pipe.op0_q.kind == u_pipe.KIND_SCRUB
                                 && u_pipe.op1_q.kind == u_pipe.KIND_PKT && u_pipe.op1_q.wr_way
-                                && u_pipe.op1_q.set == u_pipe.op0_q.set
+                                && u_pipe.op1_q.sub == u_pipe.op0_q.sub
+                                && u_pipe.op1_q.set[u_pipe.op0_q.sub]
+                                   == u_pipe.op0_q.set[u_pipe.op0_q.sub]
                                 && u_pipe.op1_q.way == u_pipe.op0_q.way;
+  assign scrub_behind_write_sub_o = u_pipe.op0_q.sub;
+  assign look_o = u_pipe.look_en && u_pipe.look_pkt && u_pipe.op0_q.keyed;
+  assign look_hit_o = u_pipe.any_hit;
+  assign look_sub_o = u_pipe.look_sub;
+  assign look_shared_o = u_pipe.use_pair;
 
 endmodule

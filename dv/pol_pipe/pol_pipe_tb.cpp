@@ -17,15 +17,16 @@
 namespace {
 
 // Numbers of the specification
-constexpr unsigned kSets = 4096;
-constexpr unsigned kWays = 4;
+constexpr unsigned kSubs = 2;
+constexpr unsigned kSets = 2048;  // sets of one sub-table
+constexpr unsigned kWays = 6;
 constexpr unsigned kClasses = 16;
 constexpr unsigned kOutDepth = 16;
 constexpr uint64_t kMaxLatency = 6;  // issue to push, cycles
 constexpr uint64_t kStepNs = 1ull << 29;
 constexpr uint64_t kTolMax = (1ull << 30) - 1;
 constexpr unsigned kLenMax = 16383;
-constexpr unsigned kSweepCycles = 8192;
+constexpr unsigned kSweepCycles = 2048;
 constexpr unsigned kMaxErrors = 10;
 constexpr unsigned kClassShift = 13;  // class field of kt_top's verdict
 
@@ -69,7 +70,7 @@ struct Packet {
   uint64_t vrd = 0;
   unsigned cls = 0;
   bool keyed = true;
-  uint32_t set = 0;
+  uint32_t set[kSubs] = {0, 0};
   uint32_t tag = 0;
   unsigned len = 64;
   bool len_sat = false;
@@ -125,6 +126,9 @@ struct Context {
 };
 
 struct Counts {
+  uint64_t hit_sub1 = 0;  // the reference's lookups, not compared with the design
+  uint64_t insert_sub1 = 0;
+  uint64_t tie = 0;
   uint64_t drop_red = 0;
   uint64_t drop_pace = 0;
   uint64_t shared = 0;
@@ -135,11 +139,20 @@ struct Counts {
 
 class Reference {
  public:
-  Reference() : table_(kSets) {}
+  Reference() : table_(kSubs * kSets) {}
 
   void clear() {
     for (auto& set : table_) set.fill(Context{});
     pairs_.fill(Context{});
+  }
+
+  static bool idle(const Context& c, Tat now) { return c.ta - now <= 0 && c.tb - now <= 0; }
+
+  // Ways of a set that are valid and hold debt
+  static unsigned busy(const std::array<Context, kWays>& set, Tat now) {
+    unsigned n = 0;
+    for (const auto& c : set) n += c.valid && !idle(c, now);
+    return n;
   }
 
   Result meter(const Packet& p, Counts& counts) {
@@ -163,13 +176,27 @@ class Reference {
     Context* ctx = nullptr;
     bool fresh = false;
     if (p.keyed) {
-      auto& set = table_[p.set];
-      for (auto& c : set)
-        if (!ctx && c.valid && c.tag == p.tag) ctx = &c;
-      for (auto& c : set)
-        if (!ctx && !c.valid) ctx = &c, fresh = true;
-      for (auto& c : set)
-        if (!ctx && c.ta - now <= 0 && c.tb - now <= 0) ctx = &c, fresh = true;
+      // A hit in either candidate set, sub-table 0 first
+      for (unsigned t = 0; t < kSubs && !ctx; t++)
+        for (auto& c : table_[t * kSets + p.set[t]])
+          if (!ctx && c.valid && c.tag == p.tag) {
+            ctx = &c;
+            counts.hit_sub1 += t == 1;
+          }
+      // A miss takes the set with fewer busy ways, sub-table 0 on a tie
+      if (!ctx) {
+        const unsigned busy0 = busy(table_[p.set[0]], now);
+        const unsigned busy1 = busy(table_[kSets + p.set[1]], now);
+        const unsigned t = busy1 < busy0 ? 1 : 0;
+        counts.tie += busy0 == busy1;
+        auto& set = table_[t * kSets + p.set[t]];
+        for (auto& c : set)
+          if (!ctx && !c.valid) ctx = &c;
+        for (auto& c : set)
+          if (!ctx && idle(c, now)) ctx = &c;
+        fresh = ctx != nullptr;
+        counts.insert_sub1 += fresh && t == 1;
+      }
     }
     if (!ctx) {
       ctx = &pairs_[p.cls];
@@ -276,6 +303,9 @@ class Bench {
   uint64_t max_delay = 0;
   uint64_t sweeps = 0;
   uint64_t scrubs_behind_write = 0;
+  uint64_t scrubs_behind_write_sub[kSubs] = {0, 0};
+  uint64_t dut_hits_sub1 = 0;  // lookups of the design, seen at c3
+  uint64_t dut_inserts_sub1 = 0;
   unsigned errors = 0;
 
   uint64_t uniform(uint64_t lo, uint64_t hi) {
@@ -291,13 +321,23 @@ class Bench {
     }
   }
 
+  // The sub-table 1 set of a flow named by its sub-table 0 set. The map is
+  // one to one, so flows of one tag never share only one candidate set.
+  static uint32_t partner(uint32_t set) { return (set % kSets * 1103 + 517) % kSets; }
+
   // A frame arrives with its verdict; class cls
   void send(unsigned cls, bool keyed, uint32_t set, uint32_t tag, unsigned len = 64) {
+    send_sets(cls, keyed, set % kSets, partner(set), tag, len);
+  }
+
+  void send_sets(unsigned cls, bool keyed, uint32_t set0, uint32_t set1, uint32_t tag,
+                 unsigned len = 64) {
     if (!accepting || jumped_ || jumped_late_) return;
     Packet p;
     p.cls = cls;
     p.keyed = keyed;
-    p.set = set % kSets;
+    p.set[0] = set0 % kSets;
+    p.set[1] = set1 % kSets;
     p.tag = tag & 0xFFFFFF;
     p.len_sat = len > kLenMax;
     p.len = std::min(len, kLenMax);
@@ -310,12 +350,15 @@ class Bench {
   }
 
   size_t pending() const { return pending_.size(); }
-  unsigned scrub_ptr() const { return dut_->scrub_ptr_o; }
+  unsigned scrub_sub() const { return dut_->scrub_sub_o; }
+  unsigned scrub_set() const { return dut_->scrub_set_o; }
+  unsigned scrub_way() const { return dut_->scrub_way_o; }
   size_t in_flight() const { return expect_.size(); }
   uint32_t next_tag = 0x10000;
   uint64_t mark_cycle = 0;  // scenario scratch
-  uint32_t mark_set = 0;
+  uint32_t mark_set[kSubs] = {0, 0};
   uint32_t mark_tag = 0;
+  uint32_t mark_count = 0;
 
   Profile random_profile(uint64_t max_tol) {
     Profile p;
@@ -403,7 +446,11 @@ class Bench {
     max_delay = 0;
     sweeps = 0;
     scrubs_behind_write = 0;
+    scrubs_behind_write_sub[0] = scrubs_behind_write_sub[1] = 0;
+    dut_hits_sub1 = 0;
+    dut_inserts_sub1 = 0;
     mark_cycle = 0;
+    mark_count = 0;
     ns_per_cycle = 2;
     pop_rate = 1.0;
     s.setup(*this);
@@ -468,7 +515,8 @@ class Bench {
       dut_->held_now_i = tat_now(p.time_ns);
       dut_->op_vrd_i = p.vrd;
       dut_->op_keyed_i = p.keyed;
-      dut_->op_set_i = p.set;
+      dut_->op_set0_i = p.set[0];
+      dut_->op_set1_i = p.set[1];
       dut_->op_tag_i = p.tag;
       dut_->op_len_i = p.len;
       dut_->op_len_sat_i = p.len_sat;
@@ -485,7 +533,8 @@ class Bench {
       // idle fields are random, as a register slice would leave them
       dut_->held_now_i = rng() & ((1ull << 46) - 1);
       dut_->op_vrd_i = rng();
-      dut_->op_set_i = rng() % kSets;
+      dut_->op_set0_i = rng() % kSets;
+      dut_->op_set1_i = rng() % kSets;
       dut_->op_tag_i = rng() & 0xFFFFFF;
       dut_->op_now_i = rng() & ((1ull << 46) - 1);
     }
@@ -516,6 +565,11 @@ class Bench {
     scrub_inv += __builtin_popcount(dut_->evt_scrub_inv_o);
     time_steps_seen += dut_->evt_time_step_o;
     scrubs_behind_write += dut_->scrub_behind_write_o;
+    if (dut_->scrub_behind_write_o) scrubs_behind_write_sub[dut_->scrub_behind_write_sub_o & 1]++;
+    if (dut_->look_o && !dut_->look_shared_o && dut_->look_sub_o) {
+      dut_hits_sub1 += dut_->look_hit_o;
+      dut_inserts_sub1 += !dut_->look_hit_o;
+    }
 
     // Output queue
     if (dut_->out_push_o) {
@@ -658,20 +712,35 @@ std::vector<Scenario> build_scenarios() {
                     }
                   },
                   [](Bench& b) {
-                    // a new flow issues while the scrubber points at way 0 of its
-                    // set, then comes back while its debt is still open
+                    // A new flow issues while the scrubber points at way 0 of
+                    // one of its candidate sets, then comes back while its
+                    // debt is still open. For a set of sub-table 1, a flow
+                    // sent just ahead into the new flow's sub-table 0 set
+                    // makes that set the busier one.
                     if (b.pending() || b.in_flight()) return;
                     const uint64_t since = b.cycle - b.mark_cycle;
                     if (b.mark_cycle && since == 30) {
-                      b.send(0, true, b.mark_set, b.mark_tag);
-                    } else if ((b.mark_cycle == 0 || since > 60) && b.scrub_ptr() % 4 == 0) {
-                      b.mark_set = b.scrub_ptr() / 4;
+                      b.send_sets(0, true, b.mark_set[0], b.mark_set[1], b.mark_tag);
+                    } else if ((b.mark_cycle == 0 || since > 60) && b.scrub_way() == 0) {
+                      const uint32_t other = (b.scrub_set() + 700 + b.mark_count++ % 600) % kSets;
                       b.mark_tag = b.next_tag++;
                       b.mark_cycle = b.cycle;
-                      b.send(0, true, b.mark_set, b.mark_tag);
+                      if (b.scrub_sub() == 0) {
+                        b.mark_set[0] = b.scrub_set();
+                        b.mark_set[1] = other;
+                      } else {
+                        b.mark_set[0] = other;
+                        b.mark_set[1] = b.scrub_set();
+                        b.send_sets(0, true, other, (other + 5) % kSets, b.next_tag++);
+                      }
+                      b.send_sets(0, true, b.mark_set[0], b.mark_set[1], b.mark_tag);
                     }
                   },
-                  60000, [](Bench& b) { return b.scrubs_behind_write > 0 && b.ref_counts.drop_red > 0; }});
+                  // the scrubber reaches sub-table 1 after 12,288 visits
+                  150000, [](Bench& b) {
+                    return b.scrubs_behind_write_sub[0] > 0 && b.scrubs_behind_write_sub[1] > 0 &&
+                           b.ref_counts.drop_red > 0 && b.dut_hits_sub1 > 0;
+                  }});
 
   list.push_back({"four_flows_one_set",
                   [](Bench& b) {
@@ -686,18 +755,107 @@ std::vector<Scenario> build_scenarios() {
                   },
                   20000, nullptr});
 
-  list.push_back({"full_set_shared_pair",
+  // Sixteen flows of one pair of candidate sets with lasting debt: twelve
+  // hold both sets and the others go to the shared pair.
+  list.push_back({"twelve_busy_ways",
                   [](Bench& b) {
                     for (auto& c : b.classes) c = policer_pair(b, 20000, 60000, false);
                     b.ns_per_cycle = 1;
                   },
                   [=](Bench& b) {
                     every_slot(b, [](Bench& x) {
-                      x.send((unsigned)x.uniform(0, 1), true, 4095, (uint32_t)x.uniform(0, 7),
+                      x.send((unsigned)x.uniform(0, 1), true, 4095, (uint32_t)x.uniform(0, 15),
                              (unsigned)x.uniform(500, 9000));
                     });
                   },
-                  20000, [](Bench& b) { return b.shared_results > 0; }});
+                  20000, [](Bench& b) { return b.shared_results > 0 && b.ref_counts.insert_sub1 > 0; }});
+
+  // Flows that share their sub-table 0 set and not their sub-table 1 set,
+  // and flows that share their sub-table 1 set and not their sub-table 0 set,
+  // back to back. Twenty flows on one shared set leave it full, so later
+  // ones go to their own set of the other sub-table.
+  list.push_back({"one_shared_set",
+                  [](Bench& b) {
+                    b.random_classes(2000);
+                    for (unsigned i = 0; i < 8; i++) b.classes[i] = policer_pair(b, 400, 1200, false);
+                    b.classes[1].b_pacer = true;
+                  },
+                  [=](Bench& b) {
+                    every_slot(b, [](Bench& x) {
+                      const uint32_t k = (uint32_t)x.uniform(0, 39);
+                      const uint32_t len = (unsigned)x.uniform(64, 1500);
+                      const unsigned cls = (unsigned)x.uniform(0, 9);
+                      if (k < 20)
+                        x.send_sets(cls, true, 300, 1000 + k, 0x5000 + k, len);
+                      else
+                        x.send_sets(cls, true, 600 + k, 1500, 0x5000 + k, len);
+                    });
+                  },
+                  30000, [](Bench& b) {
+                    return b.ref_counts.insert_sub1 > 0 && b.ref_counts.hit_sub1 > 0 &&
+                           b.dut_inserts_sub1 > 0 && b.dut_hits_sub1 > 0;
+                  }});
+
+  // Twelve flows of the candidate sets (1601, 1602) fill both with debt
+  // that lasts the whole run. No earlier scenario leaves a flow in either
+  // set. New flows whose sub-table 0 set is 1601 then go to
+  // their own set of sub-table 1, and their next packets, right behind and
+  // later, hit there.
+  list.push_back({"sub1_insert_then_hit",
+                  [](Bench& b) {
+                    for (auto& c : b.classes) {
+                      c = ClassMap{};
+                      c.a_en = true;
+                      c.a = {62500, 21, 1000000};  // about 1 Mb/s, 1 ms tolerance
+                    }
+                  },
+                  [](Bench& b) {
+                    if (b.pending()) return;
+                    if (b.mark_count < 12) {
+                      b.send_sets(2, true, 1601, 1602, 0x9000 + b.mark_count++, 9000);
+                    } else if ((b.cycle - b.start) % 30 == 0) {
+                      const uint32_t flow = (uint32_t)b.uniform(0, 7);
+                      b.send_sets(3, true, 1601, 1950 + flow, 0xA000 + flow, 64);
+                      if (b.chance(0.5)) b.send_sets(3, true, 1601, 1950 + flow, 0xA000 + flow, 64);
+                    }
+                  },
+                  6000, [](Bench& b) {
+                    return b.ref_counts.insert_sub1 >= 14 && b.ref_counts.hit_sub1 > 0 &&
+                           b.dut_hits_sub1 > 0 && b.ref_counts.shared == 0;
+                  }});
+
+  // Flows spread by random candidate sets over the whole table, in rotation.
+  // A 1 Mb/s policer and a pacer leave every flow in debt for far longer
+  // than a round, so the contexts fill.
+  auto rotation = [](uint32_t flows, double max_shared) {
+    return Scenario{
+        "rotation_" + std::to_string(flows),
+        [](Bench& b) {
+          for (auto& c : b.classes) {
+            c = ClassMap{};
+            c.a_en = true;
+            c.b_en = true;
+            c.b_pacer = true;
+            c.a = {62500, 21, 200};      // about 1 Mb/s
+            c.b = {64000, 19, 1000000};  // 4 Mb/s, 1 ms horizon
+          }
+          b.mark_count = 0;
+        },
+        [flows](Bench& b) {
+          if (b.pending() >= 2) return;
+          const uint64_t k = b.mark_count++ % flows;
+          const uint64_t h = (k + 1) * 0x9E3779B97F4A7C15ull;
+          b.send_sets((unsigned)(k % 16), true, (uint32_t)(h >> 20), (uint32_t)(h >> 40),
+                      0x100000 + (uint32_t)k, 64);
+        },
+        (uint64_t)flows * 3 * 3 + 100, [flows, max_shared](Bench& b) {
+          std::printf("  %u flows: %" PRIu64 " of %" PRIu64 " packets on shared pairs\n", flows,
+                      b.shared_results, b.pushes);
+          return b.pushes >= flows * 2 && b.shared_results <= max_shared * b.pushes;
+        }};
+  };
+  list.push_back(rotation(16384, 0.001));
+  list.push_back(rotation(20000, 1.0));
 
   list.push_back({"scrub_meets_packet",
                   [](Bench& b) {
