@@ -156,8 +156,9 @@ Policer and pacing engine
 
 The engine's plan was reviewed in the same way, by a reviewer who got the
 requirements, the plan and the classifier's specification. The findings are
-E1 to E9. Test names are those of ``make test-pol`` unless another target is
-given.
+E1 to E9. E10 came after release from the engine's own reading of its
+specification (S1 below) and changed the table. Test names are those of
+``make test-pol`` unless another target is given.
 
 .. list-table::
    :header-rows: 1
@@ -239,9 +240,24 @@ given.
      - A backward step, or a forward step above 2^29 ns in one cycle, is
        counted and starts an invalidating sweep with the inputs held.
      - ``e9_time_steps``
+   * - E10
+     - 16,384 flows that all hold debt (backlogged pacers) hashed into 4,096
+       sets of four ways, as many contexts as flows. About a fifth find their
+       set full and are metered together on their class's shared pair, so
+       their pacing and policing are wrong.
+     - serious
+     - Two-choice hashing over two sub-tables of 2,048 sets x 6 ways (24,576
+       contexts on 36 macros). Both candidate sets are read in one slot, and
+       a miss inserts into the set with fewer busy ways. The bypass and the
+       scrubber cover both sub-tables.
+     - ``rotation_16384``, ``rotation_20000``, ``one_shared_set``,
+       ``sub1_insert_then_hit``, ``scrub_behind_insert``,
+       ``twelve_busy_ways`` (``make test-pol-pipe``); the chained test of
+       16,384 backlogged paced flows and ``make pol-targets`` (shared
+       fraction); ``make model``; ``make formal``
 
 A reading of the engine's specification, written from the plan, found seven
-more cases.
+more cases (S1 to S7). S8 was added with the two-choice table.
 
 .. list-table::
    :header-rows: 1
@@ -257,9 +273,11 @@ more cases.
        About a fifth find their set full and are metered together on their
        class's shared pair.
      - serious
-     - Not fixed. The table size is the plan's. The specification states the
-       limit, and it is a known issue.
-     - ``e1_rotation_16k`` (shared-pair count against the model)
+     - Fixed by the two-choice table of E10. At 16,384 flows in debt the
+       pipe bench puts no packet on a shared pair, against the target of
+       fewer than 0.1 %.
+     - ``rotation_16384`` (``make test-pol-pipe``), ``e1_rotation_16k``
+       and ``make pol-targets`` (shared fraction against the model)
    * - S2
      - ``m_pvd`` held for 10 us. A receiver that counts the pace delay from
        the verdict's arrival releases a later packet of the flow first.
@@ -279,8 +297,11 @@ more cases.
      - A flow moves from its class's shared pair to a way that went idle, and
        its next packet starts new, ahead of the backlog it left.
      - moderate
-     - Not fixed. The specification states the limit.
-     - none
+     - Not fixed, and the specification states the limit. With two choices a
+       flow reaches a shared pair only when all twelve ways of its two sets
+       hold debt, which 16,384 flows in debt do not cause.
+     - ``twelve_busy_ways`` (``make test-pol-pipe``, flows moving between
+       ways and the shared pair against the reference)
    * - S5
      - ``m_pkt`` held for 600 s in the middle of a frame. ``t_ref`` stays at
        its first beat, nothing is scrubbed, and TAT differences wrap.
@@ -303,6 +324,22 @@ more cases.
      - minor
      - ``t_ref`` is taken in the cycle the visit issues.
      - ``e2_stall_with_scrub``; ``make model``
+   * - S8
+     - Found while the two-choice table was designed. A flow whose way in
+       sub-table 0 went idle and was scrubbed. Without the scrub its next
+       packet hits that way. After it the packet misses and is inserted into
+       sub-table 1 when that set has fewer busy ways. A later flow whose sets
+       are the same sub-table 0 set and a full sub-table 1 set then finds a
+       free way in one case and its class's shared pair in the other, so a
+       scrub can change a later packet's shared flag and metering.
+     - moderate
+     - Not fixed, and the specification states it. A fix that keeps scrubs
+       invisible is to treat a tag match on an idle way as an idle way, not
+       a hit, and to insert the packet by the rule of Lookup, into its own
+       idle way when that lies in the chosen set. The transaction model and
+       the Murphi model follow the present rule.
+     - none. Flows of one tag keep one pair of candidate sets in the pipe
+       bench, whose reference has no scrubber.
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

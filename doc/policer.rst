@@ -12,14 +12,15 @@ packets. The receive DMA drops or delays a packet from its extended verdict.
    kt_top.m_vrd ──► s_vrd ─►    ▼ paired in order
                             kt_pol_rate (class map and profile snapshot, L x T)
                                 ▼
-                            kt_pol_pipe ◄──► kt_pol_table (4 ways x 4,096 sets)
+                            kt_pol_pipe ◄──► kt_pol_table (2 x 2,048 sets x 6 ways)
                                 ▼
                             kt_pol_out ──► m_pvd (128 bits)
                             kt_pol_regs (APB4)
 
-The engine keeps 16,384 flow contexts of its own, keyed by its own hash of the
+The engine keeps 24,576 flow contexts of its own, keyed by its own hash of the
 packet, because ``kt_top`` replaces its entries under load and a flow must keep
-its meter debt when ``kt_top`` forgets it.
+its meter debt when ``kt_top`` forgets it. The table is sized so that 16,384
+flows that all hold debt are each metered on a context of their own.
 
 Engine ports
 ------------
@@ -92,8 +93,10 @@ Engine flows
 The engine parses each frame with the rules of Packet parsing, under its own
 ``CTRL.PORT_MODE`` and ``CTRL.KEY_V6``, sampled at the frame's first beat.
 A frame is keyed when it is of class keyed or no-L4 under those rules. The key
-is the 38-byte key of Key, set and tag. The engine's set index is bits 11:0 of
-the key's CRC-32 and its tag is bits 23:0 of its CRC-32C.
+is the 38-byte key of Key, set and tag. The flow has one candidate set in each
+of the table's two sub-tables. Its set index in sub-table 0 is bits 10:0 of the
+key's CRC-32, its set index in sub-table 1 is bits 21:11 of the same CRC-32,
+and its tag is bits 23:0 of its CRC-32C.
 
 Keep faults follow Errors. A fault at or before the parser forms its record
 makes the frame not keyed, and a later one is ignored.
@@ -148,7 +151,7 @@ delay zero and reads or writes no meter state. Every other packet is metered on
 a context, which holds a TAT for A and a TAT for B:
 
 * a keyed packet uses its flow's table entry (see Lookup), or its class's
-  shared pair when the set has no room;
+  shared pair when both its candidate sets are full of debt;
 * a packet that is not keyed uses its class's shared pair and carries the
   not-keyed and shared flags.
 
@@ -180,52 +183,67 @@ dropped packet that inserted a flow leaves an entry whose TATs equal ``now``.
 Lookup
 ------
 
-The table has 4,096 sets of 4 ways. An entry holds a valid bit, the tag, TAT A
-and TAT B. A keyed packet of a metered class looks up its set:
+The table has two sub-tables of 2,048 sets of 6 ways. An entry holds a valid
+bit, the tag, TAT A and TAT B. A keyed packet of a metered class looks up both
+of its candidate sets:
 
-#. A valid way with its tag is a hit, and the packet uses it.
-#. Otherwise the lowest invalid way is inserted.
-#. Otherwise the lowest idle way is replaced. A way is idle when both its TATs
-   are at or below ``now`` (``d(TAT, now) <= 0``), so it remembers nothing.
-#. Otherwise every way holds debt, and the packet is metered on its class's
-   shared pair and carries the shared flag. A flow with debt is therefore never
+#. A valid way with its tag in either set is a hit, and the packet uses it.
+   When both sets hold such a way, the one in sub-table 0 is used.
+#. Otherwise the packet is inserted into the candidate set with fewer busy
+   ways, or into the set of sub-table 0 when both have as many. A way is busy
+   when it is valid and not idle, and idle when both its TATs are at or below
+   ``now`` (``d(TAT, now) <= 0``), so that it remembers nothing. The lowest
+   invalid way of the chosen set is taken, or else its lowest idle way.
+#. When all twelve ways are busy, the packet is metered on its class's shared
+   pair and carries the shared flag. A flow with debt is therefore never
    evicted.
 
-An inserted or replaced way takes the packet's tag and starts new. A flow holds
-at most one way of its set. As in ``kt_top``, keys that collide on both set and
-tag share an entry.
+An inserted way takes the packet's tag and starts new. A flow holds at most one
+way of its two sets. Keys that share a candidate set and the tag share the
+entry held in that set, so keys that collide on both sets and the tag share
+one entry, as in ``kt_top``.
 
 The 16 shared pairs, one per class, follow the same serial rule as the table.
 
 Only flows that hold debt keep a way, but a flow near its rate holds debt most
-of the time. With 16,384 such flows spread by the hash, about a fifth of them
-find their set full and share their class's pair, where they are metered
-together. A flow that moves from the shared pair to a way starts new there and
-is not held behind the backlog it left on the shared pair.
+of the time. With 16,384 such flows spread by the hash, two choices over 24,576
+ways leave essentially none of them on a shared pair. A flow that moves from
+the shared pair to a way starts new there and is not held behind the backlog it
+left on the shared pair.
 
 Scrubbing
 ---------
 
-A scrubber keeps stored TATs from wrapping. It visits the 16,384 (set, way)
-pairs in turn, set 0 ways 0 to 3 first, and each visit also looks at shared
-pair ``q mod 16``, where q is the pair's index ``4 * set + way``. A visited
-context that is valid, and whose TATs are both at or below ``t_ref`` minus the
-largest tolerance of the 16 profiles, is invalidated and counted in
-``SCRUB_INV``. ``t_ref`` is taken in the cycle the visit issues. It is the
-first-beat time of the oldest packet accepted on ``s_pkt`` that has not issued
-by then, or ``time_ns_i`` of that cycle when there is none. Every TAT of such a context is at or below ``now`` of every later packet,
-so the packet meets it exactly as it would meet an empty way, and scrubbing
-never changes a colour, drop, delay or flag.
+A scrubber keeps stored TATs from wrapping. It visits the 24,576 (sub-table,
+set, way) triples in turn, in the order of ``q = 6 * (2,048 * sub-table + set) +
+way`` from 0 to 24,575, so sub-table 0 set 0 ways 0 to 5 come first. Each
+visit also looks at shared pair ``q mod 16``. A visited context that is valid,
+and whose TATs are both at or below ``t_ref`` minus the largest tolerance of
+the 16 profiles, is invalidated and counted in ``SCRUB_INV``. ``t_ref`` is
+taken in the cycle the visit issues. It is the first-beat time of the oldest
+packet accepted on ``s_pkt`` that has not issued by then, or ``time_ns_i`` of
+that cycle when there is none. Every TAT of such a context is at or below
+``now`` of every later packet, so a packet that meets it is metered exactly as
+on an empty way, and no colour, drop or delay of that packet changes.
+
+Note that a scrub can change where the context's flow is placed next. Without
+the scrub the flow's next packet hits its idle way. After it the packet misses
+and is inserted by the rule of Lookup, which can choose the other candidate
+set. A later flow that shares one of these sets then finds one busy way more or
+one less there, and when that decides whether all twelve of its ways are busy,
+its packet is metered on a way in one case and on its class's shared pair in
+the other. Only a flow that stayed idle until a visit is moved, and only a
+packet whose two sets are both nearly full can see the difference.
 
 A scrub visit takes a pipeline slot that no packet is waiting for, and one is
-forced after 63 packet slots without one. Every pair is therefore visited at
-least once every 16,384 x 64 slots of 3 cycles (6.6 ms at 480 MHz). The
-comparisons stay exact under two limits of this specification:
+forced after 63 packet slots without one. Every context is therefore visited
+at least once every 24,576 x 64 slots of 3 cycles (4,718,592 cycles, 9.8 ms at
+480 MHz). The comparisons stay exact under two limits of this specification:
 
 * no packet waits for more than 2^38 ns (about 275 s) between the acceptance of
   its first beat and the start of its metering, whether held by ``m_pvd``,
   ``m_pkt`` or a gap inside a frame;
-* ``time_ns_i`` advances by at most 2^32 ns in any 6.6 ms of clock cycles.
+* ``time_ns_i`` advances by at most 2^32 ns in any 4,718,592 clock cycles.
 
 Time steps
 ----------
@@ -238,7 +256,8 @@ handled in three phases, with ``STATUS.STEP_BUSY`` high throughout:
 #. ``s_pkt`` accepts no further first beat. A frame already started completes,
    and every packet already accepted is metered as usual.
 #. With ``s_vrd`` and ``s_pkt`` not ready, every table entry and shared pair is
-   invalidated.
+   invalidated. The sweep clears one set index in both sub-tables per cycle and
+   takes 2,048 cycles.
 #. ``s_pkt`` and ``s_vrd`` resume.
 
 The step is detected in the cycle after ``time_ns_i`` jumps, and first beats
@@ -386,9 +405,11 @@ PROF_T written, packets, then PROF_TOL          packets before the PROF_TOL
 CTRL write and a first beat in the same cycle   the frame uses the old mode
 two packets of one flow back to back            the second meets the first's
                                                 result
-packets of two flows of one set back to back    each meets the set as left by
-                                                every earlier packet
-scrub visit and a packet of the same context    no outcome changes (Scrubbing)
+packets of two flows that share one or both     each meets both sets as left
+candidate sets, back to back                    by every earlier packet
+scrub visit and a packet of the same context    the packet's outcome does not
+                                                change, its flow's placement
+                                                can (Scrubbing)
 time step with packets queued                   queued packets are metered
                                                 before the table is cleared
 verdict before its frame's last beat            the verdict waits on ``s_vrd``
@@ -404,7 +425,8 @@ and register returns to its reset value, records in flight are lost, and while
 ``m_pvd_tvalid_o`` and ``pready_o`` are low. The internal reset is released two
 cycles after ``rst_ni`` rises, and an APB access that starts before then is held
 with ``pready_o`` low. The engine then invalidates every table entry and shared
-pair, with ``s_vrd`` and ``s_pkt`` not ready until ``STATUS.INIT_DONE`` rises.
+pair in 2,048 cycles, with ``s_vrd`` and ``s_pkt`` not ready until
+``STATUS.INIT_DONE`` rises.
 The APB port works during the sweep. The first beat offered after reset starts
 a frame, and the first verdict belongs to it.
 

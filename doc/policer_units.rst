@@ -9,15 +9,15 @@ Units
 ===============  ==============================================================
 Unit             Job
 ===============  ==============================================================
-kt_pol_join      packet pass-through through ``kt_rx_parser`` (key, set, tag),
+kt_pol_join      packet pass-through through ``kt_rx_parser`` (key, two sets, tag),
                  first-beat time, frame length, the 32-entry record queue,
                  first-beat hold
 kt_pol_rate      verdict acceptance, class-map and profile snapshot, L x T on
                  one 16x16 multiplier
-kt_pol_pipe      issue on the 3-cycle grid, lookup, bypass, metering, shared
-                 pairs, scrubber, reset sweep, time steps
-kt_pol_table     4 ways x 4,096 sets on 24 macros of 2,048 x 39 through
-                 ``kt_ram_sp``
+kt_pol_pipe      issue on the 3-cycle grid, lookup and set choice, bypass,
+                 metering, shared pairs, scrubber, reset sweep, time steps
+kt_pol_table     2 sub-tables of 2,048 sets x 6 ways on 36 macros of 2,048 x 39
+                 through ``kt_ram_sp``, one macro per column of a way
 kt_pol_out       extended-verdict queue with issue credits
 kt_pol_regs      APB4 completer, class map, profiles, counters, status
 ===============  ==============================================================
@@ -61,9 +61,10 @@ The rate unit pops a record in the cycle it accepts the record's verdict.
 Pipe, table and output
 ----------------------
 
-The pipe reads all four ways of a set in phase 0 of a slot and writes back in
-phase 1 or 2, never in phase 0. The table gives the words one cycle after the
-read. The output queue grants a credit per packet op at issue and takes the
+The pipe reads the six ways of both candidate sets in phase 0 of a slot, one
+set in each sub-table and so on different macros, and writes back one way in
+phase 2, never in phase 0. A scrub visit reads only its own sub-table. The
+table gives the words one cycle after the read. The output queue grants a credit per packet op at issue and takes the
 result later. ``credit_o`` is high while a free entry is not reserved.
 
 The pipe also takes ``oldest_*`` and ``held_*`` to form ``t_ref``, the largest
@@ -77,20 +78,34 @@ cycle c0.
 Cycle  Phase  Step
 =====  =====  ==================================================================
 c0     0      a packet op with a credit, or a scrub visit, issues and reads its
-              set
-c1     1      valid bit and tag of each way, from the RAM or from the op one
-              slot older when that op writes the way, and the shared pair
-c2     2      TATs of the ways and the pair, from the older op's result when
-              bypassed, then ``d(TAT, now)`` and ``TAT + inc`` for all five
-c3     0      tolerance compares, tag hit and way choice, or the scrub decision
+              candidate sets
+c1     1      valid bit and tag of the twelve ways, from the RAM or from the
+              op one slot older when that op writes the way, the lowest hit,
+              and the shared pair
+c2     2      TATs of the hit way and the pair, from the older op's result when
+              bypassed, then ``d(TAT, now)`` and ``TAT + inc`` for both, and
+              ``d(TAT, now) > 0`` for each TAT of the twelve ways
+c3     0      tolerance compares, busy counts, set and way choice, or the
+              scrub decision
 c4     1      colour, drop, delay and new TATs, shared pair written
 c5     2      way written back, result pushed to the output queue
 =====  =====  ==================================================================
 
 Only the op one slot older can still have a write outstanding when an op reads
-its set, so the bypass is one slot deep. One flow's TATs go round difference,
-compare and update in three cycles. The reset and time-step sweeps write four
-ways of one set per cycle, 4,096 cycles in all.
+its sets, so the bypass is one slot deep. It is compared per sub-table, so an
+op that shares only one candidate set with the older op still sees its write.
+One flow's TATs go round difference, compare and update in three cycles.
+
+The twelve-way search is spread over three cycles to keep it off that loop.
+The tag compare and the lowest-hit select sit behind the macro's read delay at
+c1. The zero test of ``d(TAT, now) > 0`` is taken on the operands beside the
+carry chain at c2. The busy counts of six bits, their compare and the way
+choice start from registers at c3. An inserted way starts new, so only the hit
+way and the shared pair carry TATs past c2.
+
+The reset and time-step sweeps write the six ways of one set index in both
+sub-tables per cycle, 2,048 cycles in all. The scrubber keeps its position as a
+sub-table, set and way, and its shared pair as a count of visits modulo 16.
 
 Events
 ------

@@ -21,7 +21,7 @@ flows. Release 1.1 is the first release of the engine.
                │ one operation per 3-cycle slot                                       │ class map and profile
                ▼                                                                      ▼ snapshot, L x T
           kt_update_pipe ◄──► kt_flow_table (4 ways x 2,048 sets)                kt_pol_pipe ◄──► kt_pol_table
-            │    ▲    ▲                                                           │  (4 ways x 4,096 sets)
+            │    ▲    ▲                                                           │  (2 x 2,048 sets x 6 ways)
             │    │    └── kt_flow_scanner (reset sweep, aging, flush)             │  scrubber, shared pairs
             │    └─────── kt_feature_alu + kt_recip (two 16x16 kt_mul)            ▼
             │ kt_entropy (approximate entropy, started at issue)              kt_pol_out ──► m_pvd (128 bits)
@@ -63,10 +63,11 @@ Classifier (`kt_top`, release 1.0):
 
 Policer and pacing engine (`kt_pol_top`, first released in 1.1):
 
-- 16,384 flow contexts of its own (4 ways x 4,096 sets on 24 macros of
-  2,048 x 39), keyed through an instance of the classifier's parser with the
-  engine's own key and port modes, so a flow keeps its meter debt when
-  `kt_top` forgets it.
+- 24,576 flow contexts of its own (two sub-tables of 2,048 sets x 6 ways on
+  36 macros of 2,048 x 39, two-choice insertion), keyed through an instance
+  of the classifier's parser with the engine's own key and port modes, so a
+  flow keeps its meter debt when `kt_top` forgets it, and 16,384 flows in
+  debt each keep a context of their own.
 - Per class of the verdict: a GCRA policer (meter A), a peak policer or a
   pacer (meter B), two-rate three-colour marking, red marked or dropped, pace
   delay and pace-overflow drop for every delivered packet. 16 profiles written
