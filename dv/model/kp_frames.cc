@@ -86,10 +86,10 @@ std::vector<uint8_t> non_ip_frame(unsigned length, uint8_t fill) {
   return frame;
 }
 
-uint16_t flow_set(const FlowId &flow) { return make_record(ipv4_frame(flow, 64), 0, 0, 0).set; }
+std::array<uint16_t, 2> flow_sets(const FlowId &flow) { return make_record(ipv4_frame(flow, 64), 0, 0, 0).sets; }
 uint32_t flow_tag(const FlowId &flow) { return make_record(ipv4_frame(flow, 64), 0, 0, 0).tag; }
 
-std::vector<FlowId> flows_in_set(uint16_t set, unsigned count, uint16_t first_port) {
+std::vector<FlowId> flows_in_set(unsigned sub_table, uint16_t set, unsigned count, uint16_t first_port) {
   std::vector<FlowId> flows;
   std::vector<uint32_t> tags;
   FlowId flow;
@@ -98,12 +98,103 @@ std::vector<FlowId> flows_in_set(uint16_t set, unsigned count, uint16_t first_po
     for (uint32_t port = first_port; port <= 0xFFFF && flows.size() < count; ++port) {
       flow.sport = uint16_t(port);
       const Record record = make_record(ipv4_frame(flow, 64), 0, 0, 0);
-      if (record.set != set) continue;
+      if (record.sets[sub_table] != set) continue;
       if (std::find(tags.begin(), tags.end(), record.tag) != tags.end()) continue;
       tags.push_back(record.tag);
       flows.push_back(flow);
     }
   }
+  return flows;
+}
+
+namespace {
+
+// Flow fields that the solver may change, as bit positions
+constexpr unsigned kFieldBits = 92;  // source 32, destination 32, source port 12, destination port 16
+
+FlowId flip(FlowId flow, unsigned bit) {
+  if (bit < 32) flow.source ^= 1u << bit;
+  else if (bit < 64) flow.destination ^= 1u << (bit - 32);
+  else if (bit < 76) flow.sport = uint16_t(flow.sport ^ (1u << (bit - 64)));
+  else flow.dport = uint16_t(flow.dport ^ (1u << (bit - 76)));
+  return flow;
+}
+
+// Sets in bits 21:0, tag in bits 45:22
+uint64_t key_bits(const FlowId &flow) {
+  const Record record = make_record(ipv4_frame(flow, 64), 0, 0, 0);
+  return uint64_t(record.sets[0]) | uint64_t(record.sets[1]) << kSetBits | uint64_t(record.tag) << (2 * kSetBits);
+}
+
+struct Row {
+  uint64_t effect = 0;
+  std::array<uint64_t, 2> fields{};
+};
+
+}  // namespace
+
+std::vector<FlowId> flows_in_sets(uint16_t set0, uint16_t set1, unsigned count, const FlowId &base) {
+  constexpr unsigned kSetMask = (1u << (2 * kSetBits)) - 1;
+  const uint64_t origin = key_bits(base);
+
+  // Elimination on the set bits; rows that leave the sets alone form the null space
+  std::array<Row, 2 * kSetBits> pivots{};
+  std::array<bool, 2 * kSetBits> used{};
+  std::vector<Row> null_rows;
+  auto reduce = [&](Row &row) {
+    for (int b = 2 * kSetBits - 1; b >= 0; --b)
+      if (((row.effect >> b) & 1) && used[b]) {
+        row.effect ^= pivots[b].effect;
+        row.fields[0] ^= pivots[b].fields[0];
+        row.fields[1] ^= pivots[b].fields[1];
+      }
+  };
+  for (unsigned bit = 0; bit < kFieldBits; ++bit) {
+    Row row;
+    row.effect = key_bits(flip(base, bit)) ^ origin;
+    row.fields[bit / 64] = uint64_t(1) << (bit % 64);
+    reduce(row);
+    if (!(row.effect & kSetMask)) {
+      null_rows.push_back(row);
+      continue;
+    }
+    int top = 2 * kSetBits - 1;
+    while (!((row.effect >> top) & 1)) --top;
+    pivots[top] = row;
+    used[top] = true;
+  }
+  Row target;
+  target.effect = ((uint64_t(set0) | uint64_t(set1) << kSetBits) ^ origin) & kSetMask;
+  reduce(target);
+  if (target.effect & kSetMask) throw std::runtime_error("no flow reaches the asked sets");
+
+  // Particular solution plus combinations of the null space, which change the tag
+  auto apply = [&](const std::array<uint64_t, 2> &fields) {
+    FlowId flow = base;
+    for (unsigned bit = 0; bit < kFieldBits; ++bit)
+      if ((fields[bit / 64] >> (bit % 64)) & 1) flow = flip(flow, bit);
+    return flow;
+  };
+  std::vector<FlowId> flows;
+  std::vector<uint32_t> tags;
+  uint64_t draw = 0x9E3779B97F4A7C15ull;
+  for (unsigned attempt = 0; flows.size() < count && attempt < 64 * count + 64; ++attempt) {
+    std::array<uint64_t, 2> fields = target.fields;
+    for (const Row &row : null_rows) {
+      draw = draw * 6364136223846793005ull + 1442695040888963407ull;
+      if (draw >> 63) {
+        fields[0] ^= row.fields[0];
+        fields[1] ^= row.fields[1];
+      }
+    }
+    const FlowId flow = apply(fields);
+    const Record record = make_record(ipv4_frame(flow, 64), 0, 0, 0);
+    if (record.sets[0] != set0 || record.sets[1] != set1) throw std::runtime_error("solved flow misses its sets");
+    if (std::find(tags.begin(), tags.end(), record.tag) != tags.end()) continue;
+    tags.push_back(record.tag);
+    flows.push_back(flow);
+  }
+  if (flows.size() < count) throw std::runtime_error("too few distinct tags in the asked sets");
   return flows;
 }
 

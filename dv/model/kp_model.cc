@@ -110,7 +110,8 @@ Record make_record(const std::vector<uint8_t> &bytes, uint8_t tuser, uint32_t ct
   record.keyed = parsed.keyed && !parsed.keep_fault_early;
   record.key_open = parsed.keep_fault_unsure;
   if (record.keyed) {
-    record.set = uint16_t(parsed.crc32 & (kSets - 1));
+    for (unsigned sub = 0; sub < kSubTables; ++sub)
+      record.sets[sub] = uint16_t(bits(parsed.crc32, sub * kSetBits, kSetBits));
     record.tag = parsed.crc32c & 0xFFFFFF;
   }
   record.now = tat_units(time_ns);
@@ -131,7 +132,7 @@ void Engine::reset() {
   next_id_ = 0;
   epoch_ = 0;
   table_epoch_ = 0;
-  table_.assign(kSets * kWays, Context{});
+  table_.assign(kContexts, Context{});
   shared_ = {};
   counters_ = {};
   contexts_started_ = 0;
@@ -205,28 +206,59 @@ std::optional<Extended> Engine::verdict(uint64_t data) {
 }
 
 // LOOKUP
+namespace {
+
+bool idle(const Context &context, uint64_t now) {
+  return diff(context.tat_a, now) <= 0 && diff(context.tat_b, now) <= 0;
+}
+
+}  // namespace
+
+unsigned Engine::busy_ways(unsigned sub_table, unsigned set, uint64_t now) const {
+  unsigned busy = 0;
+  for (unsigned w = 0; w < kWays; ++w) {
+    const Context &context = way(sub_table, set, w);
+    busy += context.valid && !idle(context, now);
+  }
+  return busy;
+}
+
+std::optional<Place> Engine::find(const Record &record) const {
+  if (!record.keyed) return std::nullopt;
+  for (unsigned sub = 0; sub < kSubTables; ++sub)
+    for (unsigned w = 0; w < kWays; ++w) {
+      const Context &context = way(sub, record.sets[sub], w);
+      if (context.valid && context.tag == record.tag) return Place{sub, record.sets[sub], w};
+    }
+  return std::nullopt;
+}
+
+// A tag found in both candidate sets (two keys that collide in one set and
+// the tag) is taken from sub-table 0.
 Context *Engine::lookup(const Record &record, bool &shared, bool &fresh) {
   shared = false;
   fresh = false;
-  Context *set = &table_[size_t(record.set) * kWays];
-  for (unsigned w = 0; w < kWays; ++w)
-    if (set[w].valid && set[w].tag == record.tag) return &set[w];
-  for (unsigned w = 0; w < kWays; ++w) {
-    if (!set[w].valid) {
-      fresh = true;
-      set[w].tag = record.tag;
-      return &set[w];
-    }
+  if (const std::optional<Place> hit = find(record)) return &table_[scrub_index(hit->sub_table, hit->set, hit->way)];
+
+  // Fewer busy ways, sub-table 0 on a tie
+  const unsigned busy0 = busy_ways(0, record.sets[0], record.now);
+  const unsigned busy1 = busy_ways(1, record.sets[1], record.now);
+  const unsigned chosen = busy1 < busy0 ? 1 : 0;
+  if (std::min(busy0, busy1) == kWays) {
+    shared = true;
+    return nullptr;
   }
-  for (unsigned w = 0; w < kWays; ++w) {
-    if (diff(set[w].tat_a, record.now) <= 0 && diff(set[w].tat_b, record.now) <= 0) {
-      fresh = true;
-      set[w].tag = record.tag;
-      return &set[w];
-    }
-  }
-  shared = true;
-  return nullptr;
+
+  // Lowest invalid way, else lowest idle way
+  Context *set = candidate(chosen, record);
+  Context *target = nullptr;
+  for (unsigned w = 0; w < kWays && !target; ++w)
+    if (!set[w].valid) target = &set[w];
+  for (unsigned w = 0; w < kWays && !target; ++w)
+    if (idle(set[w], record.now)) target = &set[w];
+  fresh = true;
+  target->tag = record.tag;
+  return target;
 }
 
 // METERING

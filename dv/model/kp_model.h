@@ -10,8 +10,11 @@
 namespace kp {
 
 // GEOMETRY
-constexpr unsigned kSets = 4096;
-constexpr unsigned kWays = 4;
+constexpr unsigned kSubTables = 2;
+constexpr unsigned kSets = 2048;  // sets of one sub-table
+constexpr unsigned kSetBits = 11;
+constexpr unsigned kWays = 6;
+constexpr unsigned kContexts = kSubTables * kSets * kWays;
 constexpr unsigned kClasses = 16;
 constexpr unsigned kProfiles = 16;
 constexpr unsigned kMaxLength = 16383;
@@ -99,7 +102,7 @@ struct Record {
   unsigned length = 0;
   bool saturated = false;
   bool keyed = false;
-  uint16_t set = 0;
+  std::array<uint16_t, kSubTables> sets{};  // candidate set of each sub-table
   uint32_t tag = 0;
   uint64_t now = 0;    // TAT units, not wrapped
   uint64_t epoch = 0;  // time steps seen before the first beat
@@ -128,6 +131,18 @@ struct Context {
   uint64_t tat_a = 0;
   uint64_t tat_b = 0;
 };
+
+// Where a flow's entry sits
+struct Place {
+  unsigned sub_table = 0;
+  unsigned set = 0;
+  unsigned way = 0;
+};
+
+// Position of a way in the scrub order, 6 x (2,048 x sub-table + set) + way
+inline unsigned scrub_index(unsigned sub_table, unsigned set, unsigned way) {
+  return (sub_table * kSets + set) * kWays + way;
+}
 
 // Metering inputs fixed at verdict acceptance
 struct Snapshot {
@@ -207,7 +222,13 @@ class Engine {
   uint64_t contexts_started() const { return contexts_started_; }
   // Context writes; a scrubbed context is valid again only after one of these
   uint64_t context_writes() const { return context_writes_; }
-  const Context &way(unsigned set, unsigned way) const { return table_[set * kWays + way]; }
+  const Context &way(unsigned sub_table, unsigned set, unsigned way) const {
+    return table_[scrub_index(sub_table, set, way)];
+  }
+  // Valid ways of a set that hold debt at `now` (TAT units)
+  unsigned busy_ways(unsigned sub_table, unsigned set, uint64_t now) const;
+  // The way a keyed record would hit, if any
+  std::optional<Place> find(const Record &record) const;
   const Context &pair(unsigned cls) const { return shared_[cls]; }
   const Profile &profile(unsigned index) const { return profiles_[index]; }
   const ClassEntry &class_entry(unsigned cls) const { return classes_[cls]; }
@@ -229,6 +250,9 @@ class Engine {
   };
 
   void clear_table();
+  Context *candidate(unsigned sub_table, const Record &record) {
+    return &table_[scrub_index(sub_table, record.sets[sub_table], 0)];
+  }
   Context *lookup(const Record &record, bool &shared, bool &fresh);
 
   // registers

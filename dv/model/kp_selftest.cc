@@ -6,6 +6,7 @@
 
 #include "kp_frames.h"
 #include "kp_model.h"
+#include "kt_model.h"
 
 using namespace kp;
 
@@ -30,10 +31,11 @@ constexpr uint64_t kT0 = 1000000;  // ns
 // Verdict word of a class, with a sequence number to tell packets apart
 uint64_t verdict_of(unsigned cls, unsigned seq) { return uint64_t(cls) << 13 | uint64_t(seq) << 27; }
 
-Record keyed(uint16_t set, uint32_t tag, uint64_t time_ns, unsigned length) {
+// A flow whose candidate sets are `set` in sub-table 0 and `other` in sub-table 1
+Record keyed(uint16_t set, uint32_t tag, uint64_t time_ns, unsigned length, uint16_t other = 0) {
   Record record;
   record.keyed = true;
-  record.set = set;
+  record.sets = {set, other};
   record.tag = tag;
   record.length = length;
   record.now = tat_units(time_ns);
@@ -165,7 +167,7 @@ void test_one_megabit() {
     expect_equal(e.b_applied, 0, "B not applied");
   }
   // Green at 0, 8 and 16 ms: TAT is 24 ms
-  expect_equal(engine.way(17, 0).tat_a, tat_units(kT0 + 24000000), "TAT after three green");
+  expect_equal(engine.way(0, 17, 0).tat_a, tat_units(kT0 + 24000000), "TAT after three green");
   expect_equal(engine.counter(kPktsGreen), 3, "PKTS_GREEN");
   expect_equal(engine.counter(kPktsRed), 3, "PKTS_RED");
   expect_equal(engine.counter(kBytesRed), 3000, "BYTES_RED");
@@ -183,7 +185,7 @@ void test_one_megabit() {
     const Extended e = meter(jumbo, keyed(9, 0x55, kT0 + 36000000ull * i, 9000), 2, i);
     expect_equal(unsigned(e.colour), i % 2 ? 2 : 0, "9000 B colour " + std::to_string(i));
   }
-  expect_equal(jumbo.way(9, 0).tat_a, tat_units(kT0 + 4 * 72000000ull), "9000 B TAT");
+  expect_equal(jumbo.way(0, 9, 0).tat_a, tat_units(kT0 + 4 * 72000000ull), "9000 B TAT");
 }
 
 // TWO-RATE MARKER
@@ -218,8 +220,8 @@ void test_two_rate() {
     const std::string name = "step " + std::to_string(i++);
     expect_equal(unsigned(e.colour), unsigned(step.colour), name + " colour");
     expect_equal(e.drop, 0, name + " marked, not dropped");
-    expect_equal(engine.way(100, 0).tat_a, tat_units(kT0 + step.tat_a), name + " TAT A");
-    expect_equal(engine.way(100, 0).tat_b, tat_units(kT0 + step.tat_b), name + " TAT B");
+    expect_equal(engine.way(0, 100, 0).tat_a, tat_units(kT0 + step.tat_a), name + " TAT A");
+    expect_equal(engine.way(0, 100, 0).tat_b, tat_units(kT0 + step.tat_b), name + " TAT B");
   }
   expect_equal(engine.counter(kPktsYellow), 2, "PKTS_YELLOW");
   expect_equal(engine.counter(kBytesYellow), 200, "BYTES_YELLOW");
@@ -255,7 +257,7 @@ void test_pacer() {
     expect_equal(unsigned(e.cause), step.drop ? 2 : 0, name + " cause");
     expect_equal(unsigned(e.colour), 0, name + " green");
     expect_equal(e.pacer, 1, name + " pacer flag");
-    expect_equal(engine.way(1, 0).tat_b, tat_units(kT0 + step.tat_b), name + " TAT B");
+    expect_equal(engine.way(0, 1, 0).tat_b, tat_units(kT0 + step.tat_b), name + " TAT B");
   }
   expect_equal(engine.counter(kDropPace), 1, "DROP_PACE");
 
@@ -296,38 +298,129 @@ void test_red_through_pacer() {
   }
 }
 
-// E8 / FOUR WAYS WITH DEBT
+// E10 / TWELVE WAYS WITH DEBT
 void test_shared_pair() {
-  section("set with four debt-holding ways");
+  section("candidate sets with twelve debt-holding ways");
   Engine engine;
   set_profile(engine, 0, byte_time(32768, 12), 0);  // 8 ns per byte, 100 bytes 800 ns
   set_class(engine, 1, policer(0, true));
-  for (unsigned tag = 1; tag <= 4; ++tag) {
-    const Extended e = meter(engine, keyed(7, tag, kT0, 100), 1);
-    expect_equal(e.shared, 0, "way " + std::to_string(tag - 1) + " inserted");
-    expect_equal(engine.way(7, tag - 1).tag, tag, "lowest invalid way");
+  // Flows of sets 7 and 8 alternate between the sub-tables, sub-table 0 first
+  for (unsigned tag = 1; tag <= 12; ++tag) {
+    const Extended e = meter(engine, keyed(7, tag, kT0, 100, 8), 1);
+    const unsigned sub = (tag - 1) % 2, way = (tag - 1) / 2;
+    expect_equal(e.shared, 0, "flow " + std::to_string(tag) + " inserted");
+    expect_equal(engine.way(sub, sub ? 8 : 7, way).tag, tag, "flow " + std::to_string(tag) + " placed");
   }
-  const Extended fifth = meter(engine, keyed(7, 5, kT0 + 1, 100), 1);
-  expect_equal(fifth.shared, 1, "fifth flow on the shared pair");
-  expect_equal(unsigned(fifth.colour), 0, "new shared pair conforms");
+  const Extended thirteenth = meter(engine, keyed(7, 13, kT0 + 1, 100, 8), 1);
+  expect_equal(thirteenth.shared, 1, "thirteenth flow on the shared pair");
+  expect_equal(unsigned(thirteenth.colour), 0, "new shared pair conforms");
   expect_equal(engine.pair(1).tat_a, tat_units(kT0 + 801), "shared pair TAT");
-  const Extended sixth = meter(engine, keyed(7, 6, kT0 + 2, 100), 1);
-  expect_equal(sixth.shared, 1, "sixth flow shares the pair");
-  expect_equal(unsigned(sixth.colour), 2, "pair in debt is red");
-  expect_equal(sixth.drop, 1, "and dropped");
-  // At kT0 + 800 every way is idle: the fifth flow takes way 0, the first flow way 1
-  const Extended later = meter(engine, keyed(7, 5, kT0 + 800, 100), 1);
+  const Extended fourteenth = meter(engine, keyed(7, 14, kT0 + 2, 100, 8), 1);
+  expect_equal(fourteenth.shared, 1, "fourteenth flow shares the pair");
+  expect_equal(unsigned(fourteenth.colour), 2, "pair in debt is red");
+  expect_equal(fourteenth.drop, 1, "and dropped");
+  // A flow that shares only set 7 finds its other set empty
+  const Extended apart = meter(engine, keyed(7, 15, kT0 + 3, 100, 9), 1);
+  expect_equal(apart.shared, 0, "flow with a free second set");
+  expect_equal(engine.way(1, 9, 0).tag, 15, "inserted in sub-table 1");
+  // At kT0 + 800 the twelve ways are idle: the thirteenth flow takes way 0 of sub-table 0
+  const Extended later = meter(engine, keyed(7, 13, kT0 + 800, 100, 8), 1);
   expect_equal(later.shared, 0, "idle way replaced");
-  expect_equal(engine.way(7, 0).tag, 5, "lowest idle way");
-  const Extended first = meter(engine, keyed(7, 1, kT0 + 800, 100), 1);
+  expect_equal(engine.way(0, 7, 0).tag, 13, "lowest idle way");
+  const Extended first = meter(engine, keyed(7, 1, kT0 + 800, 100, 8), 1);
   expect_equal(first.shared, 0, "evicted flow inserted again");
   expect_equal(unsigned(first.colour), 0, "idle flow starts new");
-  expect_equal(engine.way(7, 1).tag, 1, "next idle way");
+  expect_equal(engine.way(1, 8, 0).tag, 1, "sub-table 1 has fewer busy ways");
   expect_equal(engine.counter(kShared), 2, "SHARED");
-  // A hit keeps its way while another flow replaces an idle one
-  const Extended hit = meter(engine, keyed(7, 5, kT0 + 801, 100), 1);
+  // A hit keeps its way
+  const Extended hit = meter(engine, keyed(7, 13, kT0 + 801, 100, 8), 1);
   expect_equal(unsigned(hit.colour), 2, "hit in debt");
-  expect_equal(engine.way(7, 0).tag, 5, "hit way unchanged");
+  expect_equal(engine.way(0, 7, 0).tag, 13, "hit way unchanged");
+}
+
+// TWO-CHOICE RULE
+void test_two_choice() {
+  section("two-choice insertion and hits in either sub-table");
+  Engine engine;
+  set_profile(engine, 0, byte_time(32768, 12), 0);  // 100 bytes 800 ns, 1500 bytes 12 us
+  set_class(engine, 1, policer(0, false));
+  auto place_is = [&](uint32_t tag, uint16_t set, uint16_t other, unsigned sub, unsigned way, const std::string &name) {
+    const std::optional<Place> place = engine.find(keyed(set, tag, kT0, 64, other));
+    expect_equal(place.has_value(), 1, name + ": flow present");
+    if (!place) return;
+    expect_equal(place->sub_table, sub, name + ": sub-table");
+    expect_equal(place->set, sub ? other : set, name + ": set");
+    expect_equal(place->way, way, name + ": way");
+  };
+
+  // Flow 1 goes idle first, every other flow holds 12 us of debt
+  meter(engine, keyed(40, 1, kT0, 100, 41), 1);
+  place_is(1, 40, 41, 0, 0, "tie goes to sub-table 0");
+  meter(engine, keyed(40, 2, kT0, 1500, 41), 1);
+  place_is(2, 40, 41, 1, 0, "fewer busy ways in sub-table 1");
+  meter(engine, keyed(40, 3, kT0, 1500, 41), 1);
+  place_is(3, 40, 41, 0, 1, "tie again");
+  meter(engine, keyed(40, 4, kT0, 1500, 50), 1);
+  place_is(4, 40, 50, 1, 0, "empty set of sub-table 1 wins");
+  meter(engine, keyed(60, 5, kT0, 1500, 41), 1);
+  place_is(5, 60, 41, 0, 0, "empty set of sub-table 0 wins");
+  expect_equal(engine.busy_ways(0, 40, tat_units(kT0)), 2, "busy ways of set 40");
+
+  // Hit in sub-table 1, back to back and later
+  const uint64_t started = engine.contexts_started();
+  const Extended hit = meter(engine, keyed(40, 2, kT0 + 1, 100, 41), 1);
+  expect_equal(unsigned(hit.colour), 2, "hit in sub-table 1 meets its debt");
+  expect_equal(engine.contexts_started(), started, "a hit starts no context");
+  place_is(2, 40, 41, 1, 0, "hit way kept");
+
+  // At kT0 + 1000 flow 1 is idle: busy ways 1 against 1, and way 2 is invalid
+  const uint64_t t1 = kT0 + 1000;
+  meter(engine, keyed(40, 6, t1, 1500, 41), 1);
+  place_is(6, 40, 41, 0, 2, "lowest invalid way before the idle one");
+  place_is(1, 40, 41, 0, 0, "idle flow kept while an invalid way is free");
+  meter(engine, keyed(40, 7, t1, 1500, 41), 1);
+  place_is(7, 40, 41, 1, 1, "sub-table 1 with one busy way fewer");
+  for (uint32_t tag = 8; tag <= 13; ++tag) meter(engine, keyed(40, tag, t1, 1500, 41), 1);
+  expect_equal(engine.busy_ways(0, 40, tat_units(t1)), 5, "set 40 full but for the idle way");
+  expect_equal(engine.busy_ways(1, 41, tat_units(t1)), 5, "set 41 five busy ways");
+  expect_equal(engine.way(1, 41, 5).valid, 0, "way 5 of set 41 free");
+  meter(engine, keyed(40, 14, t1, 1500, 41), 1);
+  place_is(14, 40, 41, 0, 0, "tie, no invalid way: lowest idle way");
+  expect_equal(engine.find(keyed(40, 1, t1, 64, 41)).has_value(), 0, "idle flow replaced");
+  meter(engine, keyed(40, 15, t1, 1500, 41), 1);
+  place_is(15, 40, 41, 1, 5, "last way of sub-table 1");
+
+  // All twelve busy: shared pair, and a flow with one free set still gets a way
+  const Extended full = meter(engine, keyed(40, 16, t1, 100, 41), 1);
+  expect_equal(full.shared, 1, "thirteenth busy flow shared");
+  expect_equal(engine.find(keyed(40, 16, t1, 64, 41)).has_value(), 0, "shared flow holds no way");
+  const Extended own = meter(engine, keyed(40, 17, t1, 100, 42), 1);
+  expect_equal(own.shared, 0, "free second set");
+  place_is(17, 40, 42, 1, 0, "inserted beside the full set");
+  const Extended returning = meter(engine, keyed(40, 1, t1 + 1, 100, 41), 1);
+  expect_equal(returning.shared, 1, "replaced flow now shared");
+
+  // Both sets idle: sub-table 0, lowest idle way
+  const uint64_t t2 = t1 + 20000;
+  meter(engine, keyed(40, 18, t2, 100, 41), 1);
+  place_is(18, 40, 41, 0, 0, "every way idle: way 0 of sub-table 0");
+  meter(engine, keyed(40, 19, t2, 100, 41), 1);
+  place_is(19, 40, 41, 1, 0, "then way 0 of sub-table 1");
+
+  // A tag held in both candidate sets (keys colliding in one set and the tag) hits sub-table 0
+  Engine collide;
+  set_profile(collide, 0, byte_time(32768, 12), 0);
+  set_class(collide, 1, policer(0, false));
+  meter(collide, keyed(70, 99, kT0, 1500, 71), 1);   // busy way in set 70
+  meter(collide, keyed(70, 5, kT0, 100, 72), 1);     // sub-table 1, set 72
+  meter(collide, keyed(73, 5, kT0, 1500, 72), 1);    // hits set 72
+  meter(collide, keyed(74, 6, kT0, 100, 75), 1);
+  expect_equal(collide.way(1, 72, 0).tag, 5, "one entry for keys colliding in set 72");
+  meter(collide, keyed(76, 5, kT0, 100, 72), 1);
+  meter(collide, keyed(80, 5, kT0, 1500, 81), 1);    // own entry, sub-table 0
+  meter(collide, keyed(80, 5, kT0, 100, 72), 1);
+  const std::optional<Place> twice = collide.find(keyed(80, 5, kT0, 64, 72));
+  expect_equal(twice && twice->sub_table == 0 && twice->set == 80, 1, "sub-table 0 first");
 }
 
 // E6: NOT KEYED ON A POLICED CLASS
@@ -371,10 +464,10 @@ void test_unmetered_then_pacer() {
   const Extended none = meter(engine, keyed(300, 0xBBB, kT0 + 10, 1500), 0);
   expect_equal(none.a_applied + none.b_applied + none.pacer + none.shared, 0, "unmetered flags");
   expect_equal(unsigned(none.colour), 0, "unmetered is green");
-  expect_equal(engine.way(300, 1).valid, 0, "unmetered packet inserts nothing");
+  expect_equal(engine.find(keyed(300, 0xBBB, kT0, 64)).has_value(), 0, "unmetered packet inserts nothing");
   const Extended paced = meter(engine, keyed(300, 0xBBB, kT0 + 20, 1500), 1);
   expect_equal(paced.delay, 0, "new flow starts without backlog");
-  expect_equal(engine.way(300, 1).tat_b, tat_units(kT0 + 20 + 12000), "new flow TAT");
+  expect_equal(engine.way(1, 0, 0).tat_b, tat_units(kT0 + 20 + 12000), "new flow TAT, in sub-table 1");
   expect_equal(engine.counter(kUnmetered), 1, "UNMETERED");
 }
 
@@ -392,10 +485,24 @@ void test_records() {
   expect_equal(record.length, 16383, "16383 bytes");
   expect_equal(record.saturated, 0, "16383 does not saturate");
   expect_equal(record.now, 320, "now in TAT units");
-  // Set and tag from the key's CRCs, 12 and 24 bits
-  expect_equal(record.set, flow_set(flow), "set");
-  expect_equal(record.tag < (1u << 24), 1, "tag width");
-  expect_equal(record.set < 4096, 1, "set width");
+  // Sets and tag from the key's CRCs: CRC-32 bits 10:0 and 21:11, CRC-32C bits 23:0
+  const kt::Parsed parsed = kt::parse_frame(ipv4_frame(flow, 64), -1, 0, false, false);
+  expect_equal(record.sets[0], parsed.crc32 & 0x7FF, "set of sub-table 0");
+  expect_equal(record.sets[1], (parsed.crc32 >> 11) & 0x7FF, "set of sub-table 1");
+  expect_equal(record.tag, parsed.crc32c & 0xFFFFFF, "tag");
+  expect_equal(record.sets[0] == flow_sets(flow)[0] && record.sets[1] == flow_sets(flow)[1], 1, "flow_sets");
+  FlowId classed;
+  classed.sport = 0x3456;
+  const std::vector<FlowId> pair = flows_in_sets(100, 2000, 14, classed);
+  std::vector<uint32_t> tags;
+  for (const FlowId &f : pair) {
+    expect_equal(flow_sets(f)[0] == 100 && flow_sets(f)[1] == 2000, 1, "solved flow in sets 100 and 2000");
+    expect_equal(f.sport >> 12, 3, "solved flow keeps the top of its source port");
+    tags.push_back(flow_tag(f));
+  }
+  std::sort(tags.begin(), tags.end());
+  expect_equal(std::unique(tags.begin(), tags.end()) == tags.end(), 1, "solved flows have distinct tags");
+  for (const FlowId &f : flows_in_set(1, 77, 3)) expect_equal(flow_sets(f)[1], 77, "flow found for set 77 of sub-table 1");
 
   // Queued packets meet the old table, later ones a cleared one
   set_profile(engine, 0, byte_time(64000, 21), 0);
@@ -458,22 +565,28 @@ void test_invariants() {
   std::mt19937_64 rng(7);
   for (unsigned p = 0; p < kProfiles; ++p) set_profile(engine, p, byte_time(1000 + rng() % 60000, rng() % 22), rng() % 100000);
   for (unsigned c = 0; c < kClasses; ++c) set_class(engine, c, ClassEntry::from_word(uint32_t(rng())));
+  // 60 flows over sets 0 to 3 of each sub-table, each flow its own tag
+  auto flow = [](unsigned f, uint64_t now, unsigned length) { return keyed(uint16_t(f % 4), f, now, length, uint16_t(f / 4 % 4)); };
   uint64_t now = kT0;
-  unsigned bad_ways = 0, bad_range = 0;
+  unsigned bad_ways = 0, bad_range = 0, shared = 0;
   for (unsigned i = 0; i < 200000; ++i) {
     now += rng() % 200;
-    const unsigned set = rng() % 4;
-    const uint32_t tag = rng() % 9;
-    meter(engine, rng() % 16 ? keyed(uint16_t(set), tag, now, 60 + rng() % 9000) : unkeyed(now, 64), rng() % 16, i);
-    for (unsigned w = 0; w < kWays; ++w) {
-      const Context &a = engine.way(set, w);
-      for (unsigned v = w + 1; v < kWays; ++v) bad_ways += a.valid && engine.way(set, v).valid && a.tag == engine.way(set, v).tag;
-      const int64_t ahead = int64_t(std::max(a.tat_a, a.tat_b) - tat_units(now));
-      bad_range += a.valid && ahead >= (int64_t(1) << 44);
-    }
+    const unsigned f = rng() % 60;
+    const Extended e = meter(engine, rng() % 16 ? flow(f, now, 60 + rng() % 9000) : unkeyed(now, 64), rng() % 16, i);
+    shared += e.shared && !e.not_keyed;
+    unsigned held = 0;
+    for (unsigned sub = 0; sub < kSubTables; ++sub)
+      for (unsigned w = 0; w < kWays; ++w) {
+        const Context &a = engine.way(sub, sub ? f / 4 % 4 : f % 4, w);
+        held += a.valid && a.tag == f;
+        const int64_t ahead = int64_t(std::max(a.tat_a, a.tat_b) - tat_units(now));
+        bad_range += a.valid && ahead >= (int64_t(1) << 44);
+      }
+    bad_ways += held > 1;
   }
-  expect_equal(bad_ways, 0, "ways holding one tag twice");
+  expect_equal(bad_ways, 0, "flows holding two ways of their candidate sets");
   expect_equal(bad_range, 0, "TATs 2^38 ns or more ahead of now");
+  expect_equal(shared > 0, 1, "some keyed packets found their candidate sets full");
 }
 
 }  // namespace
@@ -487,6 +600,7 @@ int main() {
   test_pacer();
   test_red_through_pacer();
   test_shared_pair();
+  test_two_choice();
   test_not_keyed();
   test_unmetered_then_pacer();
   test_records();

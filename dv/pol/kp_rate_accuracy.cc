@@ -48,7 +48,7 @@ Result run(double rate, unsigned length, bool pacing, uint64_t seed) {
     const uint64_t now = uint64_t(clock);
     Record record;
     record.keyed = true;
-    record.set = 1;
+    record.sets = {1, 1};
     record.tag = 2;
     record.length = length;
     record.now = tat_units(now);
