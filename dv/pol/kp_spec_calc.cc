@@ -106,64 +106,91 @@ Key key_of(const std::vector<uint8_t> &bytes, uint8_t port, uint32_t ctrl) {
   }
 
   key.keyed = true;
-  key.set = uint16_t(crc32(text.data(), text.size()) & 0xFFF);
+  const uint32_t hash = crc32(text.data(), text.size());
+  key.sets = {uint16_t(hash & 0x7FF), uint16_t((hash >> 11) & 0x7FF)};
   key.tag = crc32c(text.data(), text.size()) & 0xFFFFFF;
   return key;
 }
 
-bool key_change(uint32_t set_mask, uint32_t set_change, std::array<uint8_t, 38> &change) {
+namespace {
+
+// Solves for a change of the 96 address and port bits of a key with the given
+// effect on CRC-32 bits 21:0 (under set_mask) and on the tag bits under
+// tag_mask. Null-space rows picked by `variant` are added, so variants give
+// different keys with the same constrained bits.
+bool solve_change(uint32_t set_mask, uint32_t set_change, uint32_t tag_mask, uint64_t variant,
+                  std::array<uint8_t, 38> &change) {
   static const unsigned positions[12] = {14, 15, 16, 17, 30, 31, 32, 33, 34, 35, 36, 37};
   const std::array<uint8_t, 38> zero{};
   const uint32_t set_zero = crc32(zero.data(), zero.size());
   const uint32_t tag_zero = crc32c(zero.data(), zero.size());
 
-  // Each of the 96 bits as a 36-bit effect, reduced against the basis so far
+  // Each of the 96 bits as a 46-bit effect, reduced against the basis so far
   struct Row {
     uint64_t effect = 0;
     std::array<uint64_t, 2> bits{};
   };
-  std::array<Row, 36> basis{};
-  std::array<bool, 36> used{};
+  std::array<Row, 46> basis{};
+  std::array<bool, 46> used{};
   auto reduce = [&](Row &row) {
-    for (int b = 35; b >= 0; --b)
+    for (int b = 45; b >= 0; --b)
       if (((row.effect >> b) & 1) && used[b]) {
         row.effect ^= basis[b].effect;
         row.bits[0] ^= basis[b].bits[0];
         row.bits[1] ^= basis[b].bits[1];
       }
   };
-  Row null_row;
-  bool have_null = false;
+  std::vector<Row> null_rows;
   for (unsigned i = 0; i < 96; ++i) {
     std::array<uint8_t, 38> text{};
     text[positions[i / 8]] = uint8_t(1u << (i % 8));
     Row row;
-    row.effect = uint64_t((crc32(text.data(), text.size()) ^ set_zero) & set_mask) |
-                 uint64_t((crc32c(text.data(), text.size()) ^ tag_zero) & 0xFFFFFF) << 12;
+    row.effect = uint64_t((crc32(text.data(), text.size()) ^ set_zero) & set_mask & 0x3FFFFF) |
+                 uint64_t((crc32c(text.data(), text.size()) ^ tag_zero) & tag_mask & 0xFFFFFF) << 22;
     row.bits[i / 64] = uint64_t(1) << (i % 64);
     reduce(row);
     if (!row.effect) {
-      if (!have_null) null_row = row, have_null = true;
+      null_rows.push_back(row);
       continue;
     }
-    int top = 35;
+    int top = 45;
     while (!((row.effect >> top) & 1)) --top;
     basis[top] = row;
     used[top] = true;
   }
 
   Row target;
-  target.effect = set_change & set_mask;
+  target.effect = set_change & set_mask & 0x3FFFFF;
   reduce(target);
   if (target.effect) return false;
+  uint64_t draw = variant * 0x9E3779B97F4A7C15ull + 1;
+  for (const Row &row : null_rows) {
+    draw ^= draw << 13;
+    draw ^= draw >> 7;
+    draw ^= draw << 17;
+    if (variant && (draw & 1)) {
+      target.bits[0] ^= row.bits[0];
+      target.bits[1] ^= row.bits[1];
+    }
+  }
   if (!target.bits[0] && !target.bits[1]) {
-    if (!have_null) return false;
-    target = null_row;
+    if (null_rows.empty()) return false;
+    target = null_rows.front();
   }
   change.fill(0);
   for (unsigned i = 0; i < 96; ++i)
     if ((target.bits[i / 64] >> (i % 64)) & 1) change[positions[i / 8]] ^= uint8_t(1u << (i % 8));
   return true;
+}
+
+}  // namespace
+
+bool key_change(uint32_t set_mask, uint32_t set_change, std::array<uint8_t, 38> &change) {
+  return solve_change(set_mask, set_change, 0xFFFFFF, 0, change);
+}
+
+bool set_change(uint32_t set_mask, uint32_t set_change, uint64_t variant, std::array<uint8_t, 38> &change) {
+  return solve_change(set_mask, set_change, 0, variant, change);
 }
 
 // OUTCOME
@@ -183,7 +210,7 @@ std::string Outcome::text() const {
 }
 
 // SERIAL METERING
-Serial::Serial() : table_(4096 * 4) {}
+Serial::Serial() : table_(2 * kSetsPerTable * kWaysPerSet) {}
 
 void Serial::set_profile(unsigned index, uint32_t byte_time_word, uint32_t tolerance) {
   byte_times_[index & 15] = byte_time_word & 0x1FFFFF;
@@ -229,13 +256,20 @@ Outcome Serial::meter(const std::vector<uint8_t> &bytes, uint8_t port, uint64_t 
   Context *context = nullptr;
   bool fresh = false;
   if (key.keyed) {
-    Context *ways = &table_[size_t(key.set) * 4];
-    for (unsigned w = 0; w < 4 && !context; ++w)
-      if (ways[w].valid && ways[w].tag == key.tag) context = &ways[w];
-    for (unsigned w = 0; w < 4 && !context; ++w)
+    Context *sets[2] = {&table_[size_t(key.sets[0]) * kWaysPerSet],
+                        &table_[(kSetsPerTable + size_t(key.sets[1])) * kWaysPerSet]};
+    auto idle = [&](const Context &way) { return diff(way.tat_a, now) <= 0 && diff(way.tat_b, now) <= 0; };
+    for (unsigned t = 0; t < 2 && !context; ++t)
+      for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
+        if (sets[t][w].valid && sets[t][w].tag == key.tag) context = &sets[t][w];
+    unsigned busy[2] = {0, 0};
+    for (unsigned t = 0; t < 2; ++t)
+      for (unsigned w = 0; w < kWaysPerSet; ++w) busy[t] += sets[t][w].valid && !idle(sets[t][w]);
+    Context *ways = sets[busy[1] < busy[0] ? 1 : 0];
+    for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
       if (!ways[w].valid) context = &ways[w], fresh = true;
-    for (unsigned w = 0; w < 4 && !context; ++w)
-      if (diff(ways[w].tat_a, now) <= 0 && diff(ways[w].tat_b, now) <= 0) context = &ways[w], fresh = true;
+    for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
+      if (idle(ways[w])) context = &ways[w], fresh = true;
   }
   if (!context) {
     context = &shared_[cls];

@@ -19,9 +19,13 @@ int64_t diff(uint64_t x, uint64_t y);        // signed 46-bit x - y
 uint64_t later(uint64_t x, uint64_t y);      // max() of the metering rules
 
 // PARSING
+// Two sub-tables of 2,048 sets x 6 ways
+constexpr unsigned kSetsPerTable = 2048;
+constexpr unsigned kWaysPerSet = 6;
+
 struct Key {
   bool keyed = false;
-  uint16_t set = 0;
+  std::array<uint16_t, 2> sets{};  // CRC-32 bits 10:0 and 21:11
   uint32_t tag = 0;
 };
 
@@ -29,9 +33,13 @@ struct Key {
 Key key_of(const std::vector<uint8_t> &bytes, uint8_t port, uint32_t ctrl);
 
 // A change of the IPv4 addresses and ports of a key (bytes 14-17, 30-33 and
-// 34-37) that changes the CRC-32 bits in set_mask by set_change and no tag bit.
-// False when there is none.
+// 34-37) that changes the CRC-32 bits 21:0 in set_mask by set_change and no
+// tag bit. False when there is none.
 bool key_change(uint32_t set_mask, uint32_t set_change, std::array<uint8_t, 38> &change);
+
+// The same with the tag left free. Each variant gives another change, so
+// keys with the same set bits and, mostly, different tags.
+bool set_change(uint32_t set_mask, uint32_t set_change, uint64_t variant, std::array<uint8_t, 38> &change);
 
 // SERIAL METERING
 enum Colour : unsigned { green = 0, yellow = 1, red = 2 };
@@ -89,7 +97,9 @@ class Serial {
                 bool keep_fault = false);
 
   const Counts &counts() const { return counts_; }
-  const Context &way(unsigned set, unsigned index) const { return table_[set * 4 + index]; }
+  const Context &way(unsigned sub_table, unsigned set, unsigned index) const {
+    return table_[(sub_table * kSetsPerTable + set) * kWaysPerSet + index];
+  }
   const Context &pair(unsigned cls) const { return shared_[cls]; }
 
  private:

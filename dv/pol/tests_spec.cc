@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "kp_spec_calc.h"
 #include "kp_util.h"
 
@@ -21,47 +23,44 @@ uint32_t class_word(bool a_en, unsigned a_prof, bool b_en, unsigned b_prof, bool
          uint32_t(red_drop) << 11;
 }
 
-// Flows of one engine set, found with the calculator's own hash
-std::vector<FlowId> set_flows(uint16_t set, unsigned count, uint32_t source = 0x0B000001) {
+// A key change from the calculator applied to a flow's addresses and ports
+FlowId apply_change(const FlowId &flow, const std::array<uint8_t, 38> &change) {
+  FlowId other = flow;
+  other.source ^= uint32_t(change[14]) << 24 | uint32_t(change[15]) << 16 | uint32_t(change[16]) << 8 | change[17];
+  other.destination ^= uint32_t(change[30]) << 24 | uint32_t(change[31]) << 16 | uint32_t(change[32]) << 8 | change[33];
+  other.sport ^= uint16_t(change[34] << 8 | change[35]);
+  other.dport ^= uint16_t(change[36] << 8 | change[37]);
+  return other;
+}
+
+constexpr int kAnySet = -1;
+
+// Flows with distinct tags whose candidate sets are set0 and set1 (kAnySet
+// leaves one to the hash), solved with the calculator's own hash
+std::vector<FlowId> set_flows(int set0, int set1, unsigned count, uint32_t source = 0x0B000001) {
+  FlowId base;
+  base.source = source;
+  base.destination = 0xC0A80101;
+  base.sport = uint16_t(source);
+  const kp_spec::Key origin = kp_spec::key_of(ipv4_frame(base, 100), 0, 0);
+  const uint32_t mask = (set0 >= 0 ? 0x7FFu : 0u) | (set1 >= 0 ? 0x7FFu << 11 : 0u);
+  const uint32_t want = uint32_t(std::max(set0, 0)) | uint32_t(std::max(set1, 0)) << 11;
+  const uint32_t have = uint32_t(origin.sets[0]) | uint32_t(origin.sets[1]) << 11;
   std::vector<FlowId> flows;
   std::vector<uint32_t> tags;
-  FlowId flow;
-  flow.source = source;
-  flow.destination = 0xC0A80101;
-  for (uint32_t n = 0; flows.size() < count && n < 4000000; ++n) {
-    flow.sport = uint16_t(n);
-    flow.source = source + (n >> 16);
+  for (uint64_t variant = 1; flows.size() < count && variant < 64 * count; ++variant) {
+    std::array<uint8_t, 38> change{};
+    if (!kp_spec::set_change(mask, want ^ have, variant, change)) break;
+    const FlowId flow = apply_change(base, change);
     const kp_spec::Key key = kp_spec::key_of(ipv4_frame(flow, 100), 0, 0);
-    if (!key.keyed || key.set != set) continue;
-    bool seen = false;
-    for (uint32_t tag : tags) seen |= tag == key.tag;
-    if (seen) continue;
+    if (!key.keyed || ((uint32_t(key.sets[0]) | uint32_t(key.sets[1]) << 11) & mask) != (want & mask)) continue;
+    if (std::find(tags.begin(), tags.end(), key.tag) != tags.end()) continue;
     tags.push_back(key.tag);
     flows.push_back(flow);
   }
-  if (flows.size() < count) throw Abort{"no flows found in set " + std::to_string(set)};
+  if (flows.size() < count)
+    throw Abort{"no flows found in sets " + std::to_string(set0) + " and " + std::to_string(set1)};
   return flows;
-}
-
-// Flows of several sets, found in one pass
-std::vector<std::vector<FlowId>> flows_for_sets(const std::vector<uint16_t> &sets, unsigned count, uint32_t source) {
-  std::vector<std::vector<FlowId>> found(sets.size());
-  std::vector<int> slot(4096, -1);
-  for (size_t i = 0; i < sets.size(); ++i) slot[sets[i]] = int(i);
-  size_t missing = sets.size();
-  FlowId flow;
-  flow.destination = 0xC0A80303;
-  for (uint32_t n = 0; missing && n < 20000000; ++n) {
-    flow.sport = uint16_t(n);
-    flow.source = source + (n >> 16);
-    const kp_spec::Key key = kp_spec::key_of(ipv4_frame(flow, 100), 0, 0);
-    const int index = slot[key.set];
-    if (index < 0 || found[size_t(index)].size() >= count) continue;
-    found[size_t(index)].push_back(flow);
-    if (found[size_t(index)].size() == count) --missing;
-  }
-  if (missing) throw Abort{"flows not found for every set"};
-  return found;
 }
 
 FlowId plain_flow(unsigned index) {
@@ -380,7 +379,8 @@ KP_TEST(spec, spec_drops_and_updates) {
   check.check_counters(0);
 }
 
-// LOOKUP: a hit wins over an invalid way, exact scrub count
+// LOOKUP: a hit in sub-table 1 wins over an invalid way and over the emptier
+// set, exact scrub count
 KP_TEST(spec, spec_hit_over_invalid_way) {
   setup(env, false);
   Checker check(env);
@@ -388,13 +388,17 @@ KP_TEST(spec, spec_hit_over_invalid_way) {
   check.profile(1, kByte8us, 0);
   check.class_entry(1, class_word(true, 0, false, 0, false, false));
   check.class_entry(2, class_word(true, 1, false, 0, false, false));
-  const std::vector<FlowId> flows = set_flows(2222, 4);
+  // Flows 0 and 2 take ways 0 and 1 of set 1222, flows 1 and 3 ways 0 and 1 of set 222
+  const std::vector<FlowId> flows = set_flows(1222, 222, 4);
   const uint64_t t0 = start_time(env);
   for (unsigned f = 0; f < 3; ++f) check.send(frame_of(flows[f], 100), 1, t0 + f);
   const size_t debt = check.send(frame_of(flows[3], 1500), 2, t0 + 3);  // 12 ms of debt
   check.check();
+  env.expect(check.serial().way(1, 222, 1).valid && check.serial().way(1, 222, 1).tag ==
+                 kp_spec::key_of(ipv4_frame(flows[3], 100), 0, 0).tag,
+             "calculator: the indebted flow is not in way 1 of sub-table 1");
 
-  // Let the scrubber clear ways 0 to 2, which went idle 800 ns later
+  // Let the scrubber clear the other three ways, which went idle 800 ns later
   env.set_time_rate(0.5);
   uint32_t scrubbed = 0;
   for (unsigned round = 0; round < 64 && scrubbed < 3; ++round) {
@@ -408,7 +412,7 @@ KP_TEST(spec, spec_hit_over_invalid_way) {
   check.send(frame_of(flows[0], 100), 1, t1 + 1);
   check.check();
   check.expect_colour(debt, kp_spec::green, "first packet of the flow");
-  check.expect_colour(hit, kp_spec::red, "the flow hits its own way, not the lowest invalid one");
+  check.expect_colour(hit, kp_spec::red, "the flow hits its own way, not the lowest invalid one of the emptier set");
   env.expect(env.read(kRegScrubInv) == 3, "SCRUB_INV moved without idle contexts");
   check.check_counters(0);
 }
@@ -420,27 +424,28 @@ KP_TEST(spec, spec_shared_pair_common) {
   check.profile(0, kByte8ns, 0);
   check.class_entry(3, class_word(true, 0, false, 0, false, false));
   check.class_entry(4, class_word(true, 0, false, 0, false, false));
-  const std::vector<FlowId> flows = set_flows(1000, 6);
+  const std::vector<FlowId> flows = set_flows(1000, 1900, 14);
   const uint64_t t0 = start_time(env);
-  for (unsigned f = 0; f < 4; ++f) check.send(frame_of(flows[f], 100), 3, t0);
-  const size_t over = check.send(frame_of(flows[4], 100), 3, t0);
+  for (unsigned f = 0; f < 12; ++f) check.send(frame_of(flows[f], 100), 3, t0);
+  const size_t over = check.send(frame_of(flows[12], 100), 3, t0);
   const size_t raw = check.send(raw_frame(non_ip_frame(100)), 3, t0 + 10);
   const size_t other = check.send(raw_frame(non_ip_frame(100)), 4, t0 + 10);
-  const size_t v6 = check.send(raw_frame(ipv6_frame(flows[5], 100)), 3, t0 + 15);
-  const size_t again = check.send(frame_of(flows[5], 100), 3, t0 + 20);
-  env.expect(kp_spec::key_of(ipv4_frame(plain_flow(50), 100), 0, 0).set != 1000, "flow 50 in the crowded set");
+  const size_t v6 = check.send(raw_frame(ipv6_frame(flows[13], 100)), 3, t0 + 15);
+  const size_t again = check.send(frame_of(flows[13], 100), 3, t0 + 20);
+  const kp_spec::Key away = kp_spec::key_of(ipv4_frame(plain_flow(50), 100), 0, 0);
+  env.expect(away.sets[0] != 1000 && away.sets[1] != 1900, "flow 50 in a crowded set");
   const size_t apart = check.send(frame_of(plain_flow(50), 100), 3, t0 + 20);
-  const size_t later = check.send(frame_of(flows[4], 100), 3, t0 + 3000);  // ways idle: own way again
+  const size_t later = check.send(frame_of(flows[12], 100), 3, t0 + 3000);  // ways idle: own way again
   check.check();
   const Extended *e = check.seen(over);
-  env.expect(e && e->shared && !e->not_keyed, "fifth flow of a full set not on the shared pair");
+  env.expect(e && e->shared && !e->not_keyed, "thirteenth flow of two full sets not on the shared pair");
   e = check.seen(raw);
   env.expect(e && e->shared && e->not_keyed, "non-IP frame not on the shared pair");
   check.expect_colour(over, kp_spec::green, "new shared pair");
   check.expect_colour(raw, kp_spec::red, "not-keyed frame meets the overflow flow's debt");
   check.expect_colour(other, kp_spec::green, "each class has its own pair");
   check.expect_colour(v6, kp_spec::red, "IPv6 frame under IPv4 keys on the same pair");
-  check.expect_colour(again, kp_spec::red, "sixth flow on the pair");
+  check.expect_colour(again, kp_spec::red, "fourteenth flow on the pair");
   check.expect_colour(apart, kp_spec::green, "flow of another set keeps its own way");
   e = check.seen(later);
   env.expect(e && !e->shared, "flow returning to an idle set still on the shared pair");
@@ -846,7 +851,7 @@ KP_TEST(spec, spec_random_serial) {
     for (unsigned c = 0; c < kClasses; ++c) check.class_entry(c, uint32_t(rng()) & 0xFFF);
   };
   program();
-  const std::vector<FlowId> crowded = set_flows(321, 7);
+  const std::vector<FlowId> crowded = set_flows(321, 1321, 14);
   env.ready_pvd(Ready::random(0.6));
   env.ready_pkt(Ready::random(0.8));
   env.set_verdict_gap(0.2);
@@ -985,7 +990,7 @@ KP_TEST(spec, spec_pvd_latency) {
   for (unsigned c = 0; c < kClasses; ++c) env.write(uint16_t(kRegClass + 4 * c), uint32_t(rng()) & 0xFFF);
   env.set_time_rate(2.0833);
   env.clear_figures();
-  const std::vector<FlowId> crowded = set_flows(55, 6);
+  const std::vector<FlowId> crowded = set_flows(55, 1055, 14);
   for (unsigned phase = 0; phase < 3; ++phase) {
     env.set_verdict_early(phase == 1);
     env.set_verdict_gap(phase == 2 ? 0.3 : 0.0);
@@ -1177,17 +1182,17 @@ KP_TEST(spec, spec_idle_needs_both_tats) {
   check.profile(1, kByte8us, 0);
   check.class_entry(1, class_word(false, 0, true, 0, true, false));
   check.class_entry(2, class_word(true, 1, false, 0, false, false));
-  const std::vector<FlowId> flows = set_flows(3333, 6);
+  const std::vector<FlowId> flows = set_flows(1333, 333, 14);
   const uint64_t t0 = start_time(env);
   for (unsigned i = 0; i < 10; ++i) check.send(frame_of(flows[0], 1500), 1, t0);  // TAT B 120 us ahead
-  for (unsigned f = 1; f < 4; ++f) check.send(frame_of(flows[f], 1500), 2, t0);   // TAT A 12 ms ahead
+  for (unsigned f = 1; f < 12; ++f) check.send(frame_of(flows[f], 1500), 2, t0);  // TAT A 12 ms ahead
   check.check();
   const uint64_t t1 = t0 + 50000;
-  const size_t newcomer = check.send(frame_of(flows[4], 100), 2, t1);
+  const size_t newcomer = check.send(frame_of(flows[12], 100), 2, t1);
   const size_t paced = check.send(frame_of(flows[0], 100), 1, t1);
   const size_t policed = check.send(frame_of(flows[1], 100), 2, t1);
   const uint64_t t2 = t0 + 13000000;
-  const size_t idle = check.send(frame_of(flows[5], 100), 2, t2);
+  const size_t idle = check.send(frame_of(flows[13], 100), 2, t2);
   check.check();
   const Extended *e = check.seen(newcomer);
   env.expect(e && e->shared, "a new flow replaced a way that still holds debt");
@@ -1272,12 +1277,12 @@ KP_TEST(spec, spec_scrub_count_pairs) {
   check.profile(0, kByte8ns, 0);
   check.class_entry(1, class_word(true, 0, false, 0, false, false));
   check.class_entry(2, class_word(true, 0, false, 0, false, false));
-  const std::vector<FlowId> flows = set_flows(777, 5);
+  const std::vector<FlowId> flows = set_flows(777, 1777, 13);
   const uint64_t t0 = start_time(env);
-  for (unsigned f = 0; f < 5; ++f) check.send(frame_of(flows[f], 100), 1, t0);  // the fifth on pair 1
-  check.send(raw_frame(non_ip_frame(100)), 2, t0);                             // pair 2
+  for (unsigned f = 0; f < 13; ++f) check.send(frame_of(flows[f], 100), 1, t0);  // the thirteenth on pair 1
+  check.send(raw_frame(non_ip_frame(100)), 2, t0);                              // pair 2
   check.check();
-  env.expect(check.seen(4) && check.seen(4)->shared, "fifth flow of the set not on the shared pair");
+  env.expect(check.seen(12) && check.seen(12)->shared, "thirteenth flow of the two sets not on the shared pair");
 
   // Read SCRUB_INV back to back while time runs, so every step is seen
   env.set_time_rate(2.0);
@@ -1293,7 +1298,7 @@ KP_TEST(spec, spec_scrub_count_pairs) {
     }
     last = result.data;
   }
-  env.expect(last == 6, "SCRUB_INV %u, want 4 ways and 2 shared pairs", last);
+  env.expect(last == 14, "SCRUB_INV %u, want 12 ways and 2 shared pairs", last);
   check.check_counters(0);
 }
 
@@ -1355,44 +1360,45 @@ KP_TEST(spec, spec_delay_field_limit) {
   check.check_counters(0);
 }
 
-// LOOKUP: keys equal in set and tag share an entry, 12 set bits and 24 tag bits
+// LOOKUP: keys equal in one candidate set and the tag share an entry there,
+// 11 set bits a sub-table and 24 tag bits
 KP_TEST(spec, spec_tag_collision) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
   check.class_entry(1, class_word(true, 0, false, 0, false, false));
-  auto changed = [&](const FlowId &flow, uint32_t set_mask, uint32_t set_change) {
+  auto changed = [&](const FlowId &flow, uint32_t set_change) {
     std::array<uint8_t, 38> change{};
-    if (!kp_spec::key_change(set_mask, set_change, change)) throw Abort{"no key change found"};
-    FlowId other = flow;
-    other.source ^= uint32_t(change[14]) << 24 | uint32_t(change[15]) << 16 | uint32_t(change[16]) << 8 | change[17];
-    other.destination ^= uint32_t(change[30]) << 24 | uint32_t(change[31]) << 16 | uint32_t(change[32]) << 8 | change[33];
-    other.sport ^= uint16_t(change[34] << 8 | change[35]);
-    other.dport ^= uint16_t(change[36] << 8 | change[37]);
-    return other;
+    if (!kp_spec::key_change(0x3FFFFF, set_change, change)) throw Abort{"no key change found"};
+    return apply_change(flow, change);
   };
   const FlowId base = plain_flow(200);
-  const FlowId twin = changed(base, 0xFFF, 0);        // same set, same tag
-  const FlowId near = changed(base, 0xFFF, 0x800);    // same tag, set bit 11 apart
-  const FlowId low = changed(base, 0x7FF, 0);         // same set bits 10:0, tag equal, bit 11 free
+  const FlowId twin = changed(base, 0);       // both sets and the tag equal
+  const FlowId near = changed(base, 0x800);   // set of sub-table 1 one apart
+  const FlowId apart = changed(base, 0x001);  // set of sub-table 0 one apart
   const kp_spec::Key a = kp_spec::key_of(ipv4_frame(base, 100), 0, 0);
   const kp_spec::Key b = kp_spec::key_of(ipv4_frame(twin, 100), 0, 0);
   const kp_spec::Key c = kp_spec::key_of(ipv4_frame(near, 100), 0, 0);
-  env.note("base set %u tag 0x%06x, twin set %u tag 0x%06x, near set %u tag 0x%06x", a.set, a.tag, b.set, b.tag,
-           c.set, c.tag);
-  env.expect(b.set == a.set && b.tag == a.tag && c.set == (a.set ^ 0x800) && c.tag == a.tag, "calculator collision off");
+  const kp_spec::Key d = kp_spec::key_of(ipv4_frame(apart, 100), 0, 0);
+  env.note("base sets %u %u tag 0x%06x, twin %u %u 0x%06x, near %u %u 0x%06x, apart %u %u 0x%06x", a.sets[0],
+           a.sets[1], a.tag, b.sets[0], b.sets[1], b.tag, c.sets[0], c.sets[1], c.tag, d.sets[0], d.sets[1], d.tag);
+  env.expect(b.sets == a.sets && b.tag == a.tag && c.sets[0] == a.sets[0] && c.sets[1] == (a.sets[1] ^ 1) &&
+                 c.tag == a.tag && d.sets[0] == (a.sets[0] ^ 1) && d.sets[1] == a.sets[1] && d.tag == a.tag,
+             "calculator collision off");
   env.expect(base.source != twin.source || base.destination != twin.destination || base.sport != twin.sport ||
                  base.dport != twin.dport,
              "the twin is the same flow");
   const uint64_t t0 = start_time(env);
   const size_t first = check.send(frame_of(base, 100), 1, t0);
   const size_t shared = check.send(frame_of(twin, 100), 1, t0);
-  const size_t apart = check.send(frame_of(near, 100), 1, t0);
-  check.send(frame_of(low, 100), 1, t0);
+  const size_t beside = check.send(frame_of(near, 100), 1, t0);
+  const size_t separate = check.send(frame_of(apart, 100), 1, t0);
+  check.send(frame_of(apart, 100), 1, t0);
   check.check();
-  check.expect_colour(first, kp_spec::green, "first flow");
-  check.expect_colour(shared, kp_spec::red, "a key equal in set and tag meets the same entry");
-  check.expect_colour(apart, kp_spec::green, "set bit 11 separates the keys");
+  check.expect_colour(first, kp_spec::green, "first flow, in sub-table 0");
+  check.expect_colour(shared, kp_spec::red, "a key equal in both sets and the tag meets the same entry");
+  check.expect_colour(beside, kp_spec::red, "a key equal in the set of sub-table 0 and the tag meets the entry there");
+  check.expect_colour(separate, kp_spec::green, "set bit 0 of sub-table 0 separates the keys");
   check.check_counters(0);
 }
 
@@ -1538,8 +1544,9 @@ KP_TEST(spec, spec_random_bursts) {
     check.profile(p, word, tol);
   }
   for (unsigned c = 0; c < kClasses; ++c) check.class_entry(c, (uint32_t(rng()) & 0xFFF) | 1u << (4 + 5 * (c & 1)));
-  std::vector<FlowId> flows = set_flows(900, 6);
-  const std::vector<FlowId> more = set_flows(901, 6);
+  // Two groups that share set 900 of sub-table 0 and not their set of sub-table 1
+  std::vector<FlowId> flows = set_flows(900, 1900, 6);
+  const std::vector<FlowId> more = set_flows(900, 1901, 6, 0x0B100001);
   flows.insert(flows.end(), more.begin(), more.end());
   env.ready_pvd(Ready::random(0.7));
   env.set_verdict_gap(0.1);
@@ -1592,59 +1599,85 @@ KP_TEST(spec, spec_chained_own_keys) {
   finish_checks(env);
 }
 
-// SCRUBBING: pairs of packets sent as the scrubber reaches their idle way
+// SCRUBBING: pairs of packets sent as the scrubber reaches their idle way, in
+// both sub-tables
 KP_TEST(spec, spec_scrub_race_aimed) {
   setup(env, false);
   Checker check(env);
   check.profile(0, kByte8ns, 0);
+  check.profile(1, kByte8us, 0);
   check.class_entry(1, class_word(true, 0, false, 0, false, false));
+  check.class_entry(2, class_word(true, 1, false, 0, false, false));
   auto scrub_count = [&] { return env.read(kRegScrubInv); };
 
-  // Locate the scrubber with one idle way in set 0
-  const FlowId locator = flows_for_sets({0}, 1, 0x0D000001)[0][0];
+  // Five indebted ways in set 2040 of each sub-table steer the trial flows
+  // into the other sub-table's set (12 ms of debt, never scrubbed here)
+  constexpr int kBlocked = 2040;
   uint64_t t = start_time(env);
-  check.send(frame_of(locator, 64), 1, t);
+  for (const FlowId &flow : set_flows(kBlocked, 2041, 10, 0x0D100001)) check.send(frame_of(flow, 1500), 2, t);
+  for (const FlowId &flow : set_flows(2042, kBlocked, 10, 0x0D200001)) check.send(frame_of(flow, 1500), 2, t);
+  check.check();
+  env.expect(check.serial().way(0, kBlocked, 4).valid && check.serial().way(1, kBlocked, 4).valid,
+             "calculator: blocked sets not filled");
+
+  // Locate the scrubber with one idle way in set 0 of sub-table 0
+  check.send(frame_of(set_flows(0, kBlocked, 1, 0x0D000001)[0], 64), 1, t);
   check.check();
   env.set_time_rate(1.0);
   env.step(600);
   env.set_time_rate(0);
   if (!env.wait_until([&] { return scrub_count() == 1; }, 200000, "the scrubber at set 0")) return;
 
-  // Trials ahead of it: a marker way, then a set of four idle ways one to three sets later
+  // Trials ahead of it, the first half in sub-table 0, the second in
+  // sub-table 1: a marker way, then a set of four idle ways right after it
   const unsigned trials = 64;
-  std::vector<uint16_t> sets;
+  struct Trial {
+    unsigned sub_table;
+    FlowId marker;
+    std::vector<FlowId> ways;
+  };
+  std::vector<Trial> plan;
   for (unsigned j = 0; j < trials; ++j) {
-    sets.push_back(uint16_t(2000 + 30 * j));
-    sets.push_back(uint16_t(2000 + 30 * j + 1 + j % 3));
+    const unsigned sub = j < trials / 2 ? 0 : 1;
+    const int set = int(20 + 60 * (j % (trials / 2)));
+    const uint32_t source = 0x0E000001u + (j << 16);
+    Trial trial{sub, {}, {}};
+    trial.marker = (sub ? set_flows(kBlocked, set, 1, source) : set_flows(set, kBlocked, 1, source))[0];
+    trial.ways = sub ? set_flows(kBlocked, set + 1, 4, source + 0x100) : set_flows(set + 1, kBlocked, 4, source + 0x100);
+    plan.push_back(trial);
   }
-  const std::vector<std::vector<FlowId>> flows = flows_for_sets(sets, 4, 0x0E000001);
   t = env.time_ns() + 10;
   check.moved(t);
   env.set_time(t);
   unsigned queued = unsigned(env.figures().packets);
-  for (unsigned j = 0; j < trials; ++j) {
-    check.queue(frame_of(flows[2 * j][0], 64), 1, t);
-    for (unsigned w = 0; w < 4; ++w) check.queue(frame_of(flows[2 * j + 1][w], 64), 1, t);
+  for (const Trial &trial : plan) {
+    check.queue(frame_of(trial.marker, 64), 1, t);
+    for (const FlowId &flow : trial.ways) check.queue(frame_of(flow, 64), 1, t);
     queued += 5;
   }
-  env.wait_until([&] { return env.figures().packets == queued; }, 20000, "the trial ways");
+  env.wait_until([&] { return env.figures().packets == queued; }, 40000, "the trial ways");
   check.check();
+  for (unsigned sub = 0; sub < 2; ++sub)
+    env.expect(check.serial().way(sub, 21, 3).valid && !check.serial().way(sub, 21, 4).valid,
+               "calculator: the trial ways of sub-table %u are not in place", sub);
   env.set_time_rate(1.0);
   env.step(600);
   env.set_time_rate(0);
   t = env.time_ns();
   check.moved(t);
 
+  // The pair follows the marker's scrub by a delay swept over the trials, so
+  // some first packets meet a visit of their own way
   std::vector<size_t> seconds;
   uint32_t count = scrub_count();
   for (unsigned j = 0; j < trials; ++j) {
     if (!env.wait_until([&] { return scrub_count() > count; }, 60000, "a marker way scrubbed")) break;
-    const FlowId &target = flows[2 * j + 1][j % 4];
-    env.step(j % 7);
+    const FlowId &target = plan[j].ways[j % 4];
+    env.step((j * 5) % 41);
     check.queue(frame_of(target, 64), 1, t);
-    env.step(2 * (j / 16));
+    env.step(j % 3);
     seconds.push_back(check.queue(frame_of(target, 64), 1, t));
-    env.step(150);
+    env.step(200);
     count = scrub_count();
   }
   check.check();
@@ -1653,6 +1686,52 @@ KP_TEST(spec, spec_scrub_race_aimed) {
   env.expect(seconds.size() == trials, "%zu of %u trials ran", seconds.size(), trials);
   env.note("SCRUB_INV %u after the trials", scrub_count());
   check.check_counters(0);
+}
+
+// MODEL: the calculator and the transaction model meter random traffic on
+// crowded candidate sets alike, without the RTL
+KP_TEST(spec, spec_calculator_agrees_with_model) {
+  std::mt19937_64 &rng = env.rng();
+  kp::Engine model;
+  kp_spec::Serial serial;
+  for (unsigned p = 0; p < kProfiles; ++p) {
+    uint32_t word, tol;
+    do {
+      word = time_word(16384 + uint32_t(rng() % 49000), 4 + rng() % 12);
+      tol = rng() % 3 ? uint32_t(rng() % 3000) : uint32_t(rng() % 300000);
+    } while (!kp_spec::profile_ok(word, tol));
+    model.apb_write(uint16_t(kRegProfT + 8 * p), word, 0xF, 0);
+    model.apb_write(uint16_t(kRegProfTol + 8 * p), tol, 0xF, 0);
+    serial.set_profile(p, word, tol);
+  }
+  for (unsigned c = 0; c < kClasses; ++c) {
+    const uint32_t word = uint32_t(rng()) & 0xFFF;
+    model.apb_write(uint16_t(kRegClass + 4 * c), word, 0xF, 0);
+    serial.set_class(c, word);
+  }
+  std::vector<FlowId> flows = set_flows(10, 20, 14);
+  for (const std::vector<FlowId> &group : {set_flows(10, 21, 8, 0x0B200001), set_flows(11, 20, 8, 0x0B300001)})
+    flows.insert(flows.end(), group.begin(), group.end());
+  uint64_t t = 5000000;
+  unsigned shared = 0, mismatches = 0;
+  for (unsigned i = 0; i < 200000 && mismatches < 10; ++i) {
+    t += rng() % 8 ? rng() % 200 : rng() % 20000;
+    const unsigned cls = rng() % kClasses;
+    const std::vector<uint8_t> bytes =
+        rng() % 20 ? ipv4_frame(flows[rng() % flows.size()], 60 + rng() % 1500) : non_ip_frame(60 + rng() % 100);
+    const uint64_t verdict = verdict_word(rng, cls);
+    kp::Record record = make_record(bytes, 0, 0, t);
+    const Extended seen = model.meter(record, verdict, model.snapshot(verdict));
+    const Outcome want = serial.meter(bytes, 0, verdict, t);
+    shared += want.shared && !want.not_keyed;
+    if (seen.pack() != want.words()) {
+      ++mismatches;
+      env.error("packet %u at %llu ns: model %s, calculator %s", i, (unsigned long long)t, seen.text().c_str(),
+                want.text().c_str());
+    }
+  }
+  env.note("%u keyed packets on shared pairs", shared);
+  env.expect(shared > 100, "only %u keyed packets found their candidate sets full", shared);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
