@@ -33,6 +33,8 @@ void rotation(Env &env, unsigned flows, unsigned rounds) {
   const size_t red = count_pvd(env, flows, is_red);
   const double share = double(red) / double(total - flows);
   env.figure("red_share_after_first_round", share);
+  const size_t shared = count_pvd(env, 0, [](const Extended &e) { return e.shared; });
+  env.figure("shared_fraction", double(shared) / double(total));
   // Flows on their own way are red half the time, flows on a shared pair more often
   env.expect(share > 0.4, "%.3f of the packets after the first round red, want half or more", share);
   finish_checks(env);
@@ -43,18 +45,18 @@ void rotation(Env &env, unsigned flows, unsigned rounds) {
 KP_TEST(chain, e1_rotation_16k) { rotation(env, 16384, 3); }
 KP_TEST(chain, e1_rotation_20k) { rotation(env, 20000, 3); }
 
-// E1: five flows colliding in one engine set
-KP_TEST(chain, e1_five_colliding) {
+// E1: thirteen flows colliding in both candidate sets
+KP_TEST(chain, e1_thirteen_colliding) {
   setup(env, true);
   env.set_profile(0, kOneMegabit, 0);
   every_class(env, policer(0, true));
-  const std::vector<FlowId> flows = flows_in_set(2047, 5, 0x1000);
+  const std::vector<FlowId> flows = flows_in_sets(2047, 2047, 13, class_flow(1, 0));
   env.set_time_rate(50.0);
   for (unsigned round = 0; round < 20; ++round)
     for (const FlowId &flow : flows) env.send(frame_of(flow, 60 + round * 10));
   env.drain();
   const size_t shared = count_pvd(env, 0, [](const Extended &e) { return e.shared; });
-  env.expect(shared >= 1, "no packet of the fifth flow went to a shared pair");
+  env.expect(shared >= 1, "no packet of the thirteenth flow went to a shared pair");
   finish_checks(env);
 }
 
@@ -187,7 +189,7 @@ KP_TEST(targets, target_one_flow) {
 }
 
 KP_TEST(targets, target_four_flows_one_set) {
-  const std::vector<FlowId> flows = flows_in_set(99, 4, 0x1000);
+  const std::vector<FlowId> flows = flows_in_sets(99, 1099, 4, class_flow(1, 0));
   line_rate(env, "four_flows_one_set", [flows](unsigned i) { return flows[i % 4]; }, 20000);
 }
 

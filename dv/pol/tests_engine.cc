@@ -144,17 +144,18 @@ KP_TEST(engine, e3_unmetered_then_pacer) {
   finish_checks(env);
 }
 
-// Four flows of one set alternating back to back, and a set whose four ways hold debt
-KP_TEST(engine, set_four_ways_debt) {
+// Twelve flows of one pair of candidate sets back to back, then two more
+// flows of the pair while all twelve ways hold debt
+KP_TEST(engine, set_twelve_ways_debt) {
   setup(env, false);
   env.set_profile(0, kOneMegabit, 0);
   env.set_class(6, policer(0, false));
-  const std::vector<FlowId> flows = flows_in_set(1234, 6);
+  const std::vector<FlowId> flows = flows_in_sets(1234, 234, 14);
   for (unsigned round = 0; round < 4; ++round)
-    for (unsigned f = 0; f < 4; ++f) env.send(frame_of(flows[f], 100), verdict_word(env.rng(), 6));
-  for (unsigned f = 4; f < 6; ++f) env.send(frame_of(flows[f], 100), verdict_word(env.rng(), 6));
+    for (unsigned f = 0; f < 12; ++f) env.send(frame_of(flows[f], 100), verdict_word(env.rng(), 6));
+  for (unsigned f = 12; f < 14; ++f) env.send(frame_of(flows[f], 100), verdict_word(env.rng(), 6));
   env.drain();
-  const size_t shared = count_pvd(env, 16, [](const Extended &e) { return e.shared; });
+  const size_t shared = count_pvd(env, 48, [](const Extended &e) { return e.shared; });
   env.expect(shared == 2, "%zu of the last two packets on the shared pair", shared);
   finish_checks(env);
 }
@@ -414,14 +415,14 @@ KP_TEST(engine, e2_stall_with_scrub) {
   finish_checks(env);
 }
 
-// Four flows of one set alternating back to back with both meters
+// Four flows of one pair of candidate sets alternating back to back with both meters
 KP_TEST(engine, four_flows_alternating) {
   setup(env, false);
   env.set_profile(0, byte_time(41943, 7), 300);     // 25 Gb/s policer
   env.set_profile(1, byte_time(41943, 8), 100000);  // 12.5 Gb/s pacer
   env.set_class(9, policed_pacer(0, 1, true));
   env.set_time_rate(1e9 / 480e6);
-  const std::vector<FlowId> flows = flows_in_set(4000, 4);
+  const std::vector<FlowId> flows = flows_in_sets(2000, 1000, 4);
   for (unsigned i = 0; i < 4000; ++i) env.send(frame_of(flows[i % 4], 60 + (i / 4 % 4) * 64), verdict_word(env.rng(), 9));
   finish_checks(env);
 }
@@ -579,7 +580,7 @@ KP_TEST(engine, random_direct) {
     env.set_verdict_gap(0.2);
     env.source().set_beat_gaps(0.1);
     env.set_time_rate(2.0833);
-    const std::vector<FlowId> crowded = flows_in_set(77, 8);
+    const std::vector<FlowId> crowded = flows_in_sets(77, 1077, 14);
     unsigned sent = 0;
     const unsigned total = 1500;
     const uint64_t end = env.cycle() + 300000;

@@ -7,7 +7,7 @@ using namespace kp;
 namespace {
 
 const uint32_t kGigabit = byte_time(32768, 12);  // 8 ns per byte
-const uint64_t kScrubPass = uint64_t(kSets) * kWays * 3;  // cycles of one scrub pass with no traffic
+const uint64_t kScrubPass = uint64_t(kContexts) * 3;  // cycles of one scrub pass with no traffic
 
 uint32_t read_counter(Env &env, uint16_t addr) {
   env.step(8);
@@ -16,20 +16,20 @@ uint32_t read_counter(Env &env, uint16_t addr) {
 
 }  // namespace
 
-// SCRUB_INV counts contexts. A visit to pair 20 (set 5, way 0) also looks at
-// shared pair 4 and clears both, and a later visit clears shared pair 5 alone.
+// SCRUB_INV counts contexts. Visit 36 (sub-table 0, set 6, way 0) also looks
+// at shared pair 4 and clears both, and a later visit clears shared pair 5 alone.
 KP_TEST(review, scrub_inv_counts_contexts) {
   setup(env, false);
   std::mt19937_64 &rng = env.rng();
   env.set_profile(0, kGigabit, 0);
   env.set_class(4, policer(0, false));
   env.set_class(5, policer(0, false));
-  const FlowId flow = flows_in_set(5, 1).front();
+  const FlowId flow = flows_in_set(0, 6, 1).front();
   env.send(frame_of(flow, 64), verdict_word(rng, 4));
   env.send(raw_frame(non_ip_frame(64)), verdict_word(rng, 4));
   env.send(raw_frame(non_ip_frame(64)), verdict_word(rng, 5));
   env.drain();
-  env.expect(env.model().way(5, 0).valid && env.model().pair(4).valid && env.model().pair(5).valid,
+  env.expect(env.model().way(0, 6, 0).valid && env.model().pair(4).valid && env.model().pair(5).valid,
              "the three contexts were not written");
 
   // With no tolerance the TATs fall behind now within a microsecond
@@ -69,7 +69,7 @@ KP_TEST(review, mixed_scrub_commit_step) {
   env.set_verdict_gap(0.1);
   env.set_verdict_early(true);
   env.set_time_rate(40.0);
-  const std::vector<FlowId> crowded = flows_in_set(1234, 6);
+  const std::vector<FlowId> crowded = flows_in_sets(1234, 234, 14);
   unsigned sent = 0, steps = 0, commits = 0;
   const unsigned total = 6000;
   const uint64_t end = env.cycle() + 1500000;
