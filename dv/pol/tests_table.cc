@@ -1,0 +1,281 @@
+#include <algorithm>
+
+#include "kp_util.h"
+
+namespace kp_tb {
+
+using namespace kp;
+
+namespace {
+
+const uint32_t kOneMegabit = byte_time(64000, 21);  // 8,000 ns per byte
+const uint32_t kGigabit = byte_time(32768, 12);     // 8 ns per byte
+constexpr uint32_t kLargestHorizon = 0x3FFFFFFF;
+
+void every_class(Env &env, const ClassEntry &entry) {
+  for (unsigned c = 0; c < kClasses; ++c) env.set_class(c, entry);
+}
+
+bool is_shared(const Extended &e) { return e.shared; }
+
+// Sends frames kt_top takes back to back, then drains
+void send_all(Env &env, const std::vector<FlowId> &order, unsigned length) {
+  unsigned sent = 0;
+  feed(env, [&] { env.send(frame_of(order[sent], length)); ++sent; }, [&] { return sent >= order.size(); }, 2000000);
+  env.drain(1000000);
+}
+
+bool same_flow(const FlowId &a, const FlowId &b) {
+  return a.source == b.source && a.destination == b.destination && a.sport == b.sport && a.dport == b.dport;
+}
+
+std::vector<size_t> packets_of(const std::vector<FlowId> &order, const FlowId &flow, size_t first) {
+  std::vector<size_t> found;
+  for (size_t i = 0; i < order.size(); ++i)
+    if (same_flow(order[i], flow)) found.push_back(first + i);
+  return found;
+}
+
+std::optional<Place> place_of(Env &env, const FlowId &flow) {
+  Record record;
+  record.keyed = true;
+  record.sets = flow_sets(flow);
+  record.tag = flow_tag(flow);
+  return env.model().find(record);
+}
+
+// E10: 16,384 paced flows that all hold debt, chained behind kt_top at line
+// rate. A 1 Mb/s pacer gives a 60-byte frame 480 us, and a round of 16,384
+// frames takes about 110 us, so every flow stays backlogged after its first
+// packet.
+void backlogged(Env &env, const std::string &name, unsigned rounds) {
+  constexpr unsigned kFlows = 16384;
+  env.set_watchdog(8000000);
+  setup(env, true);
+  env.set_profile(1, kOneMegabit, kLargestHorizon);
+  every_class(env, pacer(1));
+  env.set_time_rate(1e9 / 480e6);
+  env.source().set_pacing(Pacing::line_rate, 0, env.cycle());
+  env.clear_figures();
+  const size_t first = env.pvd_log().size();
+  unsigned sent = 0;
+  const unsigned total = kFlows * rounds;
+  feed(
+      env,
+      [&] {
+        env.send(frame_of(class_flow(1 + (sent / 4096) % 4, sent % 4096), 60));
+        ++sent;
+      },
+      [&] { return sent >= total; }, 6000000, 64);
+  env.drain(1000000);
+  env.source().set_pacing(Pacing::back_to_back, 0, env.cycle());
+
+  const Figures &f = env.figures();
+  const size_t shared = count_pvd(env, first, is_shared);
+  const double fraction = double(shared) / double(total);
+  size_t idle = 0;
+  for (size_t i = first + kFlows; i < env.pvd_log().size(); ++i) idle += env.pvd_log()[i].delay == 0;
+  const double mpps = 480.0 * double(f.packets - 1) / double(f.last_accept - f.first_accept);
+  env.figure(name + "_shared_fraction", fraction);
+  env.figure(name + "_shared_packets", double(shared));
+  env.figure(name + "_rate", mpps, "Mpps");
+  env.figure(name + "_s_pkt_stalls", double(f.pkt_stalls), "cycles");
+  env.figure(name + "_s_vrd_stalls", double(f.vrd_stalls), "cycles");
+  env.figure(name + "_pvd_latency_max", double(f.latency_max), "cycles");
+  env.expect(env.pvd_log().size() - first == total, "%zu extended verdicts, want %u", env.pvd_log().size() - first,
+             total);
+  env.expect(idle == 0, "%zu packets after the first round met no backlog", idle);
+  env.expect(fraction < 0.001, "%zu of %u packets (%.4f) on shared pairs, want under 0.1 %%", shared, total,
+             fraction);
+  env.expect(mpps > 148.0, "%.1f Mpps at the engine, below line rate", mpps);
+  env.expect(f.pkt_stalls == 0 && f.vrd_stalls == 0, "%llu s_pkt and %llu s_vrd stall cycles",
+             (unsigned long long)f.pkt_stalls, (unsigned long long)f.vrd_stalls);
+  env.expect(f.latency_max <= 16, "extended verdict latency %llu cycles, above 16",
+             (unsigned long long)f.latency_max);
+  finish_checks(env);
+}
+
+}  // namespace
+
+KP_TEST(table, e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 3); }
+KP_TEST(targets, target_e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 6); }
+
+// Flows that share one candidate set and not the other, back to back behind
+// kt_top. Nine flows of sets 500 and 1500 compete for those twelve ways with
+// five flows of sets 500 and 1600 and five of sets 600 and 1500, so an
+// insertion depends on ops just ahead of it that share only one of its sets,
+// and some flows end on the shared pair. Every flow is a backlogged pacer, so
+// a lost or misplaced way shows in the delays.
+KP_TEST(table, one_set_shared_back_to_back) {
+  env.set_watchdog(4000000);
+  setup(env, true);
+  env.set_profile(1, kOneMegabit, kLargestHorizon);
+  every_class(env, pacer(1));
+  env.set_time_rate(2.0);
+  std::vector<FlowId> flows = flows_in_sets(500, 1500, 9, class_flow(1, 0));
+  const std::vector<FlowId> left = flows_in_sets(500, 1600, 5, class_flow(2, 0));
+  const std::vector<FlowId> right = flows_in_sets(600, 1500, 5, class_flow(3, 0));
+  flows.insert(flows.end(), left.begin(), left.end());
+  flows.insert(flows.end(), right.begin(), right.end());
+  std::mt19937_64 &rng = env.rng();
+  std::vector<FlowId> order;
+  for (unsigned round = 0; round < 40; ++round) {
+    std::vector<FlowId> shuffled = flows;
+    std::shuffle(shuffled.begin(), shuffled.end(), rng);
+    order.insert(order.end(), shuffled.begin(), shuffled.end());
+  }
+  const size_t first = env.pvd_log().size();
+  send_all(env, order, 60);
+
+  // Stimulus: flows of each group in the shared set, and the shared pair reached
+  unsigned left_in = 0, right_in = 0;
+  for (const FlowId &flow : left) {
+    const std::optional<Place> place = place_of(env, flow);
+    left_in += place && place->sub_table == 0;
+  }
+  for (const FlowId &flow : right) {
+    const std::optional<Place> place = place_of(env, flow);
+    right_in += place && place->sub_table == 1;
+  }
+  const size_t shared = count_pvd(env, first, is_shared);
+  env.note("%u flows of sets 500 and 1600 in set 500, %u of sets 600 and 1500 in set 1500, %zu packets shared",
+           left_in, right_in, shared);
+  env.expect(left_in > 0 && right_in > 0, "model: no flow sharing one set took a way in it");
+  env.expect(shared > 0, "no flow of sets 500 and 1500 reached the shared pair");
+
+  // Phase two: the ways go idle, and new flows of the same sets take them back to back
+  env.set_time_rate(2000.0);
+  env.step(20000);  // 40 ms, past every backlog
+  env.set_time_rate(2.0);
+  std::vector<FlowId> fresh = flows_in_sets(500, 1500, 10, class_flow(4, 0));
+  const std::vector<FlowId> more = flows_in_sets(500, 1700, 4, class_flow(5, 0));
+  fresh.insert(fresh.end(), more.begin(), more.end());
+  order.clear();
+  for (unsigned round = 0; round < 20; ++round) {
+    std::vector<FlowId> shuffled = fresh;
+    std::shuffle(shuffled.begin(), shuffled.end(), rng);
+    order.insert(order.end(), shuffled.begin(), shuffled.end());
+  }
+  send_all(env, order, 60);
+  finish_checks(env);
+}
+
+// A flow inserted in sub-table 1, because its set in sub-table 0 holds more
+// busy ways, then hit back to back and from the RAM while other flows of its
+// sets are inserted around it
+KP_TEST(table, sub_table_one_hit) {
+  setup(env, true);
+  env.set_profile(1, kGigabit, kLargestHorizon);
+  every_class(env, pacer(1));
+  env.set_time_rate(2.0);
+  const FlowId blocker = flows_in_sets(321, 1111, 1, class_flow(1, 0))[0];
+  const std::vector<FlowId> pair = flows_in_sets(321, 1234, 3, class_flow(1, 0));
+  const FlowId &flow = pair[0];
+
+  const size_t first = env.pvd_log().size();
+  std::vector<FlowId> order = {blocker, flow, flow, flow};
+  send_all(env, order, 1500);
+  const std::optional<Place> place = place_of(env, flow);
+  env.expect(place && place->sub_table == 1 && place->set == 1234, "model: the flow is not in set 1234 of sub-table 1");
+
+  // Back to back with two more flows of the same two sets, then alone after a gap
+  order = {flow, pair[1], flow, pair[2], flow, flow};
+  send_all(env, order, 1500);
+  env.step(2000);
+  order = {flow};
+  send_all(env, order, 100);
+  const std::vector<Extended> &log = env.pvd_log();
+  const std::vector<size_t> indices = {1, 2, 3, 4, 6, 8, 9, 10};
+  uint32_t last = 0;
+  for (size_t i = 0; i < indices.size() && first + indices[i] < log.size(); ++i) {
+    const Extended &e = log[first + indices[i]];
+    env.expect(!e.shared && !e.drop, "packet %zu of the flow shared or dropped: %s", indices[i], e.text().c_str());
+    env.expect(i == 0 || e.delay > last || indices[i] == 10, "packet %zu of the flow: delay %u after %u",
+               indices[i], e.delay, last);
+    last = e.delay;
+  }
+  env.expect(log.size() == first + 11 && log[first + 10].delay > 0, "the flow's last packet met no backlog");
+  finish_checks(env);
+}
+
+// A pair of candidate sets whose twelve ways all hold debt: the thirteenth
+// and fourteenth flows go to the shared pair, while flows that share only one
+// of the two sets take a way in their other set
+KP_TEST(table, twelve_ways_debt) {
+  setup(env, true);
+  env.set_profile(1, kOneMegabit, kLargestHorizon);
+  every_class(env, pacer(1));
+  env.set_time_rate(2.0);
+  const std::vector<FlowId> pair = flows_in_sets(2047, 0, 14, class_flow(6, 0));
+  const FlowId left = flows_in_sets(2047, 77, 1, class_flow(6, 0))[0];
+  const FlowId right = flows_in_sets(88, 0, 1, class_flow(6, 0))[0];
+  std::vector<FlowId> order;
+  for (unsigned round = 0; round < 3; ++round) order.insert(order.end(), pair.begin(), pair.begin() + 12);
+  for (unsigned round = 0; round < 3; ++round) {
+    order.push_back(pair[12]);
+    order.push_back(left);
+    order.push_back(pair[13]);
+    order.push_back(right);
+    order.insert(order.end(), pair.begin(), pair.begin() + 12);
+  }
+  const size_t first = env.pvd_log().size();
+  send_all(env, order, 200);
+  const std::vector<Extended> &log = env.pvd_log();
+  size_t wrong = 0;
+  for (size_t i = 0; i < order.size() && first + i < log.size(); ++i) {
+    const bool overflow = same_flow(order[i], pair[12]) || same_flow(order[i], pair[13]);
+    wrong += log[first + i].shared != overflow;
+  }
+  env.expect(wrong == 0, "%zu packets with the shared flag where only the 13th and 14th flows belong there", wrong);
+  const std::vector<size_t> late = packets_of(order, pair[13], first);
+  env.expect(late.size() == 3 && late[0] < log.size() && log[late[0]].delay > 0,
+             "the fourteenth flow did not meet the thirteenth's backlog on the shared pair");
+  finish_checks(env);
+}
+
+// Scrubbing and the choice of sub-table. Flow F sits idle in set 1001 of
+// sub-table 1 while set 1000 of sub-table 0, its other set, and set 1001 each
+// hold five indebted flows. Serially F hits its idle way again and set 1000
+// keeps a free way for flow H, whose other set is full. If a scrub visit has
+// invalidated F's way, F is a miss, the tie sends it to set 1000, and H finds
+// both its sets full. The specification says scrubbing never changes a flag,
+// so H must not be shared.
+KP_TEST(table, scrub_idle_flow_choice) {
+  setup(env, false);
+  env.set_profile(0, kOneMegabit, 0);  // 1,500 bytes hold 12 ms of debt
+  env.set_profile(1, kGigabit, 0);     // 100 bytes idle after 800 ns
+  env.set_class(1, policer(0, false));
+  env.set_class(2, policer(1, false));
+  std::mt19937_64 &rng = env.rng();
+  auto send = [&](const FlowId &flow, unsigned cls, unsigned length) {
+    env.send(frame_of(flow, length), verdict_word(rng, cls));
+  };
+  env.set_time_rate(0);
+  for (const FlowId &flow : flows_in_sets(1000, 1003, 10)) send(flow, 1, 1500);  // five in set 1000
+  const FlowId idle_flow = flows_in_sets(1000, 1001, 1, class_flow(0, 1))[0];
+  send(idle_flow, 2, 100);
+  for (const FlowId &flow : flows_in_sets(1004, 1001, 11)) send(flow, 1, 1500);  // set 1001 full with F
+  for (const FlowId &flow : flows_in_sets(1005, 1002, 12)) send(flow, 1, 1500);  // set 1002 full
+  env.drain();
+  const std::optional<Place> before = place_of(env, idle_flow);
+  env.expect(before && before->sub_table == 1, "model: F not in sub-table 1");
+  env.expect(env.model().busy_ways(0, 1000, tat_units(env.time_ns())) == 5, "model: set 1000 not at five busy ways");
+
+  // Two scrub passes with F idle and every other flow in debt
+  env.set_time_rate(0.1);
+  env.step(2 * kContexts * 3 + 1000);
+  env.set_time_rate(0);
+  const uint32_t scrubbed = env.read(kRegScrubInv);
+  env.note("SCRUB_INV %u before F returns", scrubbed);
+  env.expect(scrubbed == 1, "SCRUB_INV %u, want F's way alone", scrubbed);
+
+  send(idle_flow, 2, 100);
+  const FlowId late = flows_in_sets(1000, 1002, 1, class_flow(0, 2))[0];
+  send(late, 1, 100);
+  env.drain();
+  const std::vector<Extended> &log = env.pvd_log();
+  env.expect(!log.empty() && !log.back().shared, "flow H went to the shared pair after F's way was scrubbed");
+  finish_checks(env);
+}
+
+}  // namespace kp_tb
