@@ -178,7 +178,7 @@ given.
        keyed by its own hash through the classifier's parser. A miss takes
        only an invalid or idle way, and a flow that finds none is metered on
        its class's shared pair.
-     - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_five_colliding``,
+     - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_thirteen_colliding``,
        ``e1_paced_flow_aged_out``
    * - E2
      - A scrub clamped TATs against the current time while older packets

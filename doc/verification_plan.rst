@@ -517,18 +517,34 @@ Engine tests by feature
      - A class without meters, then a pacing class, on one flow.
    * - ``rate_100g_line``
      - A 100 Gb/s policer fed at the rate of 64-byte frames on the wire.
-   * - ``set_four_ways_debt``, ``four_flows_alternating``
-     - Four flows of one set back to back, and a set whose four ways hold
-       debt, so further flows go to the shared pair.
+   * - ``set_twelve_ways_debt``, ``four_flows_alternating``
+     - Four flows of one pair of candidate sets back to back, and a pair whose
+       twelve ways hold debt, so further flows go to the shared pair.
    * - ``back_to_back_one_flow``, ``idle_across_wrap``
      - Frames of one flow back to back with both meters, and a flow idle for
        longer than the TAT range.
    * - ``e6_not_keyed``, ``e6_not_keyed_chained``
      - Frames the engine does not key are metered on their class's shared
        pair, driven directly and behind ``kt_top``.
-   * - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_five_colliding``
-     - 16,384 and 20,000 flows in rotation behind ``kt_top``, and five flows
-       in one engine set.
+   * - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_thirteen_colliding``
+     - 16,384 and 20,000 flows in rotation behind ``kt_top``, with the
+       fraction of packets on shared pairs, and thirteen flows of one pair of
+       candidate sets.
+   * - ``e10_backlogged_16k``
+     - 16,384 backlogged paced flows behind ``kt_top`` at line rate, fewer
+       than 0.1 % of their packets on shared pairs, with no input stall and
+       the 16-cycle latency. ``make pol-targets`` runs it with six rounds
+       instead of three (``target_e10_backlogged_16k``).
+   * - ``one_set_shared_back_to_back``, ``sub_table_one_hit``,
+       ``twelve_ways_debt``
+     - Behind ``kt_top``, back to back: flows that share one candidate set and
+       not the other competing for a full pair of sets, a flow inserted in
+       sub-table 1 and then hit, and a pair of sets whose twelve ways hold
+       debt next to flows that share only one of them.
+   * - ``scrub_idle_flow_choice``
+     - A flow whose idle way was scrubbed returns while its other candidate
+       set has as many busy ways, so the scrub decides whether a later flow
+       finds both its sets full.
    * - ``e1_paced_flow_aged_out``
      - A paced flow keeps its backlog while ``kt_top`` ages its entry out.
    * - ``scrub_race``, ``e2_stall_with_scrub``
@@ -586,8 +602,12 @@ harness still checks every packet against the reference model as well.
        verdict's acceptance.
    * - ``spec_hit_over_invalid_way``, ``spec_idle_needs_both_tats``,
        ``spec_shared_pair_common``, ``spec_tag_collision``
-     - The lookup order, idle ways, shared pairs per class, and keys that
-       collide on set and tag.
+     - The lookup order with a hit in sub-table 1, idle ways, shared pairs per
+       class, and keys that collide on both candidate sets and the tag or on
+       one set and the tag.
+   * - ``spec_calculator_agrees_with_model``
+     - Random traffic on crowded candidate sets metered by the calculator and
+       by the reference model, compared packet by packet without the RTL.
    * - ``spec_key_modes``, ``spec_parse_classes``, ``spec_length_rules``,
        ``spec_keep_fault_record_beat``, ``spec_chained_own_keys``
      - Port and IP modes of the key, 21 frame shapes, lengths around
@@ -603,7 +623,8 @@ harness still checks every packet against the reference model as well.
        ``spec_scrub_under_stall``, ``spec_scrub_race_aimed``
      - Exact ``SCRUB_INV`` counts around the margin of the largest
        tolerance, ``t_ref`` while a frame or a record waits, a long
-       ``m_pvd`` stall, and packets aimed at the visit of their idle way.
+       ``m_pvd`` stall, and packets aimed at the visit of their idle way in
+       each sub-table.
    * - ``spec_regs_access``, ``spec_profile_shadow``, ``spec_max_tol``,
        ``spec_counter_timing``, ``spec_counter_latency``,
        ``spec_stalls_in_sweep``, ``spec_ready_after_sweep``
