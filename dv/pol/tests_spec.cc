@@ -1639,7 +1639,7 @@ KP_TEST(spec, spec_scrub_race_aimed) {
   std::vector<Trial> plan;
   for (unsigned j = 0; j < trials; ++j) {
     const unsigned sub = j < trials / 2 ? 0 : 1;
-    const int set = int(20 + 60 * (j % (trials / 2)));
+    const int set = int(300 + 50 * (j % (trials / 2)));
     const uint32_t source = 0x0E000001u + (j << 16);
     Trial trial{sub, {}, {}};
     trial.marker = (sub ? set_flows(kBlocked, set, 1, source) : set_flows(set, kBlocked, 1, source))[0];
@@ -1658,7 +1658,7 @@ KP_TEST(spec, spec_scrub_race_aimed) {
   env.wait_until([&] { return env.figures().packets == queued; }, 40000, "the trial ways");
   check.check();
   for (unsigned sub = 0; sub < 2; ++sub)
-    env.expect(check.serial().way(sub, 21, 3).valid && !check.serial().way(sub, 21, 4).valid,
+    env.expect(check.serial().way(sub, 301, 3).valid && !check.serial().way(sub, 301, 4).valid,
                "calculator: the trial ways of sub-table %u are not in place", sub);
   env.set_time_rate(1.0);
   env.step(600);
