@@ -9,8 +9,9 @@ using namespace kp;
 
 // Long-run conforming rate of the engine against the floating-point GCRA, at
 // twice the configured rate, for a few points from 1 Mb/s to 100 Gb/s. Time
-// runs faster than 2^32 ns per 6.6 ms of cycles here, but the whole run spans
-// under a minute of NIC time, so no TAT comparison leaves its range.
+// runs faster than the specification's 2^32 ns per scrub period here, but the
+// whole run spans under a minute of NIC time, so no TAT comparison leaves its
+// range.
 KP_TEST(accuracy, rate_accuracy_rtl) {
   setup(env, false);
   struct Point {

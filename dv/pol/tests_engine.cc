@@ -191,7 +191,8 @@ KP_TEST(engine, idle_across_wrap) {
   }
   env.drain();
 
-  // 1,300 ns a cycle keeps within 2^32 ns per 6.6 ms of cycles, and crosses the wrap
+  // 1,300 ns a cycle for 2^29 ns crosses the wrap and stays well inside the
+  // specification's limit on time per scrub period
   const uint64_t start_ns = env.time_ns();
   env.set_time_rate(1300.0);
   env.wait_until([&] { return env.time_ns() > start_ns + (uint64_t(1) << 29); }, 1000000,
