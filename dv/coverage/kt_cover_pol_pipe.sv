@@ -9,10 +9,14 @@ module kt_cover_pol_pipe
     input logic        look_i,          // metered packet at c3
     input logic        keyed_i,
     input logic        any_hit_i,
-    input logic        any_free_i,
-    input logic        any_idle_i,
+    input logic        hit_sub_i,       // the hit is in sub-table 1
+    input logic        pick_sub_i,      // a miss would insert into sub-table 1
+    input logic        tie_i,           // both candidate sets have as many busy ways
+    input logic        pick_free_i,     // the chosen set has an invalid way
+    input logic        all_busy_i,      // all twelve ways hold debt
     input logic        byp_hit_i,       // the hit way was bypassed from the older op
     input logic        byp_other_i,     // a way was bypassed and another one chosen
+    input logic        byp_one_set_i,   // the older op shares only one candidate set
     input logic        meter_i,         // metering at c4
     input logic        metered_i,
     input kp_colour_e  colour_i,
@@ -22,6 +26,7 @@ module kt_cover_pol_pipe
     input logic        delay_i,         // pace delay above zero
     input logic        scrub_i,         // scrub visit at c4
     input logic        scrub_way_i,
+    input logic        scrub_sub_i,     // the visit is in sub-table 1
     input logic        scrub_pair_i,
     input logic        slot_i,          // issue cycle out of the sweep
     input logic        running_i,
@@ -41,17 +46,26 @@ module kt_cover_pol_pipe
   assign metered = meter_i && metered_i;
   assign lookup  = look_i && keyed_i;
 
+  logic miss;
+
+  assign miss = lookup && !any_hit_i && !all_busy_i;
+
   // LOOKUP
-  `KT_COVER(hit, lookup && any_hit_i)
-  `KT_COVER(insert_invalid, lookup && !any_hit_i && any_free_i)
-  `KT_COVER(replace_idle, lookup && !any_hit_i && !any_free_i && any_idle_i)
-  `KT_COVER(shared_set_full, lookup && !any_hit_i && !any_free_i && !any_idle_i)
+  `KT_COVER(hit_sub0, lookup && any_hit_i && !hit_sub_i)
+  `KT_COVER(hit_sub1, lookup && any_hit_i && hit_sub_i)
+  `KT_COVER(insert_invalid, miss && pick_free_i)
+  `KT_COVER(replace_idle, miss && !pick_free_i)
+  `KT_COVER(insert_sub0_fewer, miss && !pick_sub_i && !tie_i)
+  `KT_COVER(insert_sub0_tie, miss && tie_i)
+  `KT_COVER(insert_sub1, miss && pick_sub_i)
+  `KT_COVER(shared_twelve_busy, lookup && !any_hit_i && all_busy_i)
   `KT_COVER(shared_not_keyed, look_i && !keyed_i)
   `KT_COVER(unmetered, meter_i && !metered_i)
 
   // BYPASS FROM THE OLDER OP
   `KT_COVER(bypass_same_flow, lookup && byp_hit_i)
   `KT_COVER(bypass_other_way, lookup && byp_other_i)
+  `KT_COVER(bypass_one_shared_set, lookup && byp_one_set_i)
 
   // COLOUR, DROP AND DELAY
   `KT_COVER(green, metered && colour_i == KP_GREEN)
@@ -62,7 +76,8 @@ module kt_cover_pol_pipe
   `KT_COVER(pace_delay, metered && pace_i && delay_i)
 
   // SCRUBBING
-  `KT_COVER(scrub_way, scrub_i && scrub_way_i)
+  `KT_COVER(scrub_way_sub0, scrub_i && scrub_way_i && !scrub_sub_i)
+  `KT_COVER(scrub_way_sub1, scrub_i && scrub_way_i && scrub_sub_i)
   `KT_COVER(scrub_pair, scrub_i && scrub_pair_i)
   `KT_COVER(scrub_forced, slot_i && forced_i && op_valid_i && credit_i)
   `KT_COVER(credit_starved, slot_i && running_i && op_valid_i && !credit_i)
