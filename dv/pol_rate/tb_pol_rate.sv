@@ -178,7 +178,7 @@ module tb_pol_rate;
   function automatic kp_rec_t random_rec();
     kp_rec_t r;
     r.keyed   = $urandom_range(1);
-    r.set     = KP_SET_W'($urandom);
+    r.set     = {KP_SET_W'($urandom), KP_SET_W'($urandom)};
     r.tag     = KP_TAG_W'($urandom);
     r.len_sat = $urandom_range(1);
     r.now     = {14'($urandom), $urandom};
