@@ -14,6 +14,7 @@ serial: mode prove
 serial: depth 7
 reach: mode bmc
 reach: depth 22
+reach_shared: depth 28
 reach: expect fail
 
 [engines]

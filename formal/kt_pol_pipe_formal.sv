@@ -5,13 +5,14 @@ module kt_pol_pipe_formal
   import kt_pkg::*;
   import kt_pol_pkg::*;
 #(
-  parameter  int unsigned Sets   = 4,
+  parameter  int unsigned Sets   = 2,  // sets of one sub-table
   parameter  int unsigned Ways   = 2,
   parameter  int unsigned TagW   = 2,  // tag bits that vary, so flows collide
   parameter  int unsigned ClassW = 2,  // class bits that vary, so packets share pairs
   localparam int unsigned SetW   = $clog2(Sets),
   localparam int unsigned WayW   = $clog2(Ways),
-  localparam int unsigned VisitW = $clog2(Sets * Ways),
+  localparam int unsigned Subs   = KP_SUBS,
+  localparam int unsigned VisitW = $clog2(Subs * Sets * Ways),
   localparam int unsigned Pairs  = 1 << ClassW
 ) (
   input logic                clk_i,
@@ -45,13 +46,13 @@ module kt_pol_pipe_formal
   logic                        op_ready;
   logic                        hold_first;
   logic                        hold_rate;
-  logic                        tbl_rd;
-  logic      [     SetW-1:0]   tbl_rd_set;
-  kp_entry_t [     Ways-1:0]   tbl_rd_entries;
-  logic                        tbl_wr;
-  logic      [     SetW-1:0]   tbl_wr_set;
-  logic      [     Ways-1:0]   tbl_wr_ways;
-  kp_entry_t [     Ways-1:0]   tbl_wr_entries;
+  logic      [Subs-1:0]           tbl_rd;
+  logic      [Subs-1:0][SetW-1:0] tbl_rd_sets;
+  kp_entry_t [Subs-1:0][Ways-1:0] tbl_rd_entries;
+  logic                           tbl_wr;
+  logic      [SetW-1:0]           tbl_wr_set;
+  logic      [Subs-1:0][Ways-1:0] tbl_wr_ways;
+  kp_entry_t [Ways-1:0]           tbl_wr_entries;
   logic                        out_reserve;
   logic                        out_push;
   kp_pvd_t                     out_pvd;
@@ -78,7 +79,7 @@ module kt_pol_pipe_formal
     .hold_first_o  (hold_first),
     .hold_rate_o   (hold_rate),
     .tbl_rd_o      (tbl_rd),
-    .tbl_rd_set_o  (tbl_rd_set),
+    .tbl_rd_sets_o (tbl_rd_sets),
     .tbl_entries_i (tbl_rd_entries),
     .tbl_wr_o      (tbl_wr),
     .tbl_wr_set_o  (tbl_wr_set),
@@ -100,7 +101,7 @@ module kt_pol_pipe_formal
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .rd_i        (tbl_rd),
-    .rd_set_i    (tbl_rd_set),
+    .rd_sets_i   (tbl_rd_sets),
     .rd_entries_o(tbl_rd_entries),
     .wr_i        (tbl_wr),
     .wr_set_i    (tbl_wr_set),
@@ -109,17 +110,18 @@ module kt_pol_pipe_formal
   );
 
   // Table contents, with this cycle's write applied
-  kp_entry_t [Sets-1:0][Ways-1:0] ram;
-  kp_entry_t [Sets-1:0][Ways-1:0] ram_next;
+  typedef kp_entry_t [Subs-1:0][Sets-1:0][Ways-1:0] table_t;
 
-  for (genvar s = 0; s < Sets; s++) begin : g_ram_set
-    for (genvar w = 0; w < Ways; w++) begin : g_ram_way
-      localparam int unsigned Row = s / (Sets / KP_ROWS);
-      localparam int unsigned Addr = s % (Sets / KP_ROWS);
+  table_t ram;
+  table_t ram_next;
 
-      assign ram[s][w] = kp_entry_t'(u_table.g_way[w].g_row[Row].u_ram.g_flops.mem_q[Addr]);
-      assign ram_next[s][w] = (tbl_wr && tbl_wr_set == SetW'(s) && tbl_wr_ways[w])
-                              ? tbl_wr_entries[w] : ram[s][w];
+  for (genvar t = 0; t < Subs; t++) begin : g_ram_sub
+    for (genvar s = 0; s < Sets; s++) begin : g_ram_set
+      for (genvar w = 0; w < Ways; w++) begin : g_ram_way
+        assign ram[t][s][w] = kp_entry_t'(u_table.g_sub[t].g_way[w].u_ram.g_flops.mem_q[s]);
+        assign ram_next[t][s][w] = (tbl_wr && tbl_wr_set == SetW'(s) && tbl_wr_ways[t][w])
+                                   ? tbl_wr_entries[w] : ram[t][s][w];
+      end
     end
   end
 
@@ -240,7 +242,8 @@ module kt_pol_pipe_formal
   assign env_op_ok = (!was_valid_q || was_ready_q || (op_valid_i && op_i == was_op_q))
                      && (!op_valid_i || (op_vrd.seq == seq_q
                                          && op_vrd.cls[KT_CLASS_W-1:ClassW] == '0
-                                         && op_i.rec.set[KP_SET_W-1:SetW] == '0
+                                         && op_i.rec.set[0][KP_SET_W-1:SetW] == '0
+                                         && op_i.rec.set[1][KP_SET_W-1:SetW] == '0
                                          && op_i.rec.tag[KP_TAG_W-1:TagW] == '0
                                          && !op_i.a.inc[KP_INC_W-1] && !op_i.b.inc[KP_INC_W-1]));
 
@@ -283,10 +286,10 @@ module kt_pol_pipe_formal
   // ---------------------------------------------------------------------------
   // Each op is applied whole at its c4, in issue order. The second shadow
   // skips every scrub visit.
-  kp_entry_t [Sets-1:0][Ways-1:0] sh_q, sh_d, ns_q, ns_d;
+  table_t sh_q, sh_d, ns_q, ns_d;
   kp_entry_t [Pairs-1:0] shp_q, shp_d, nsp_q, nsp_d;
   stage_t   at_meter;
-  logic [SetW-1:0] op_set;
+  logic [Subs-1:0][SetW-1:0] op_sets;
   logic [ClassW-1:0] op_pair;
   choice_t  sh_choice, ns_choice;
   metered_t sh_met, ns_met;
@@ -294,7 +297,16 @@ module kt_pol_pipe_formal
   kp_pvd_t  exp_pvd;
 
   assign at_meter = stage_q[MeterStage];
-  assign op_set   = at_meter.op.rec.set[SetW-1:0];
+  assign op_sets  = {at_meter.op.rec.set[1][SetW-1:0], at_meter.op.rec.set[0][SetW-1:0]};
+
+  // The two candidate sets of an op in one table
+  function automatic cands_t cands_of(table_t tbl, logic [Subs-1:0][SetW-1:0] sets);
+    cands_t c;
+    for (int t = 0; t < Subs; t++) begin
+      c[t] = tbl[t][sets[t]];
+    end
+    return c;
+  endfunction
   assign op_pair  = pair_of(at_meter.op);
 
   always_comb begin
@@ -302,11 +314,13 @@ module kt_pol_pipe_formal
     shp_d     = shp_q;
     ns_d      = ns_q;
     nsp_d     = nsp_q;
-    sh_choice = choose(sh_q[op_set], shp_q[op_pair], at_meter.op);
-    ns_choice = choose(ns_q[op_set], nsp_q[op_pair], at_meter.op);
-    sh_met    = apply(sh_choice.use_pair ? shp_q[op_pair] : sh_q[op_set][sh_choice.way],
+    sh_choice = choose(cands_of(sh_q, op_sets), shp_q[op_pair], at_meter.op);
+    ns_choice = choose(cands_of(ns_q, op_sets), nsp_q[op_pair], at_meter.op);
+    sh_met    = apply(sh_choice.use_pair ? shp_q[op_pair]
+                                         : sh_q[sh_choice.sub][op_sets[sh_choice.sub]][sh_choice.way],
                       sh_choice.fresh, at_meter.op);
-    ns_met    = apply(ns_choice.use_pair ? nsp_q[op_pair] : ns_q[op_set][ns_choice.way],
+    ns_met    = apply(ns_choice.use_pair ? nsp_q[op_pair]
+                                         : ns_q[ns_choice.sub][op_sets[ns_choice.sub]][ns_choice.way],
                       ns_choice.fresh, at_meter.op);
     sh_out    = '0;
     ns_out    = '0;
@@ -319,20 +333,25 @@ module kt_pol_pipe_formal
       if (sh_choice.use_pair) begin
         shp_d[op_pair] = written(sh_met, '0);
       end else begin
-        sh_d[op_set][sh_choice.way] = written(sh_met, at_meter.op.rec.tag);
+        sh_d[sh_choice.sub][op_sets[sh_choice.sub]][sh_choice.way] = written(
+            sh_met, at_meter.op.rec.tag);
       end
       if (ns_choice.use_pair) begin
         nsp_d[op_pair] = written(ns_met, '0);
       end else begin
-        ns_d[op_set][ns_choice.way] = written(ns_met, at_meter.op.rec.tag);
+        ns_d[ns_choice.sub][op_sets[ns_choice.sub]][ns_choice.way] = written(
+            ns_met, at_meter.op.rec.tag);
       end
     end
 
     if (at_meter.scrub) begin
-      for (int s = 0; s < Sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          if (visits_way(32'(at_meter.visit), s, w) && cleared(sh_q[s][w], at_meter.limit)) begin
-            sh_d[s][w].valid = 1'b0;
+      for (int t = 0; t < Subs; t++) begin
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < Ways; w++) begin
+            if (visits_way(32'(at_meter.visit), t, s, w)
+                && cleared(sh_q[t][s][w], at_meter.limit)) begin
+              sh_d[t][s][w].valid = 1'b0;
+            end
           end
         end
       end
@@ -344,10 +363,12 @@ module kt_pol_pipe_formal
     end
 
     if (sweep) begin
-      for (int s = 0; s < Sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          sh_d[s][w].valid = 1'b0;
-          ns_d[s][w].valid = 1'b0;
+      for (int t = 0; t < Subs; t++) begin
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < Ways; w++) begin
+            sh_d[t][s][w].valid = 1'b0;
+            ns_d[t][s][w].valid = 1'b0;
+          end
         end
       end
       for (int p = 0; p < Pairs; p++) begin
@@ -395,7 +416,7 @@ module kt_pol_pipe_formal
   // ---------------------------------------------------------------------------
   // The extended verdict of every packet is the serial one, and so are the
   // table and the shared pairs outside the sweep.
-  logic     [Sets-1:0][Ways-1:0] way_ok;
+  logic     [Subs-1:0][Sets-1:0][Ways-1:0] way_ok;
   logic     [KP_CLASSES-1:0]     pair_ok;
   stage_t                        at_push;
   logic                          push_due;
@@ -406,9 +427,11 @@ module kt_pol_pipe_formal
   assign push_due = at_push.pkt;
   assign out_seen = out_pvd;
 
-  for (genvar s = 0; s < Sets; s++) begin : g_way_ok
-    for (genvar w = 0; w < Ways; w++) begin : g_w
-      assign way_ok[s][w] = same(ram_next[s][w], sh_q[s][w]);
+  for (genvar t = 0; t < Subs; t++) begin : g_way_ok
+    for (genvar s = 0; s < Sets; s++) begin : g_s
+      for (genvar w = 0; w < Ways; w++) begin : g_w
+        assign way_ok[t][s][w] = same(ram_next[t][s][w], sh_q[t][s][w]);
+      end
     end
   end
 
@@ -431,16 +454,20 @@ module kt_pol_pipe_formal
   // ---------------------------------------------------------------------------
   // PROPERTY 2: ONE WAY PER FLOW
   // ---------------------------------------------------------------------------
+  // Ops here carry any two sets with any tag, so keys that share one set and
+  // the tag meet. The rule that holds is one way of a tag per set.
   logic ram_dup;
 
   always_comb begin
     ram_dup = 1'b0;
-    for (int s = 0; s < Sets; s++) begin
-      for (int a = 0; a < Ways; a++) begin
-        for (int b = a + 1; b < Ways; b++) begin
-          if (ram_next[s][a].valid && ram_next[s][b].valid
-              && ram_next[s][a].tag == ram_next[s][b].tag) begin
-            ram_dup = 1'b1;
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int a = 0; a < Ways; a++) begin
+          for (int b = a + 1; b < Ways; b++) begin
+            if (ram_next[t][s][a].valid && ram_next[t][s][b].valid
+                && ram_next[t][s][a].tag == ram_next[t][s][b].tag) begin
+              ram_dup = 1'b1;
+            end
           end
         end
       end
@@ -473,10 +500,10 @@ module kt_pol_pipe_formal
     tat_t tat_b;
   } ghost_t;
 
-  ghost_t    [Sets-1:0][Ways-1:0] ghost_way_q;
+  ghost_t    [Subs-1:0][Sets-1:0][Ways-1:0] ghost_way_q;
   ghost_t    [Pairs-1:0]          ghost_pair_q;
   kp_entry_t [Pairs-1:0]          pair_before_q;
-  logic      [Sets-1:0][Ways-1:0] way_drop;
+  logic      [Subs-1:0][Sets-1:0][Ways-1:0] way_drop;
   logic      [Pairs-1:0]          pair_drop;
   logic                           drop_ok;
   logic                           ghosts_idle;
@@ -509,11 +536,13 @@ module kt_pol_pipe_formal
 
   always_comb begin
     drop_ok = 1'b1;
-    for (int s = 0; s < Sets; s++) begin
-      for (int w = 0; w < Ways; w++) begin
-        way_drop[s][w] = !sweep && ram[s][w].valid && !ram_next[s][w].valid;
-        if (way_drop[s][w] && !(at_push.scrub && idle(ram[s][w], at_push.limit))) begin
-          drop_ok = 1'b0;
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          way_drop[t][s][w] = !sweep && ram[t][s][w].valid && !ram_next[t][s][w].valid;
+          if (way_drop[t][s][w] && !(at_push.scrub && idle(ram[t][s][w], at_push.limit))) begin
+            drop_ok = 1'b0;
+          end
         end
       end
     end
@@ -529,9 +558,12 @@ module kt_pol_pipe_formal
     ghosts_idle = 1'b1;
     if (at_push.pkt && metered(at_push.op)) begin
       ghosts_idle = ghost_idle(ghost_pair_q[pair_of(at_push.op)], at_push.op.rec.now);
-      for (int w = 0; w < Ways; w++) begin
-        ghosts_idle = ghosts_idle && ghost_idle(ghost_way_q[at_push.op.rec.set[SetW-1:0]][w],
-                                                at_push.op.rec.now);
+      for (int t = 0; t < Subs; t++) begin
+        for (int w = 0; w < Ways; w++) begin
+          ghosts_idle = ghosts_idle
+                        && ghost_idle(ghost_way_q[t][at_push.op.rec.set[t][SetW-1:0]][w],
+                                      at_push.op.rec.now);
+        end
       end
     end
   end
@@ -541,14 +573,16 @@ module kt_pol_pipe_formal
       ghost_way_q  <= '0;
       ghost_pair_q <= '0;
     end else begin
-      for (int s = 0; s < Sets; s++) begin
-        for (int w = 0; w < Ways; w++) begin
-          if (sweep || ram_next[s][w].valid) begin
-            ghost_way_q[s][w] <= '0;
-          end else if (way_drop[s][w]) begin
-            ghost_way_q[s][w] <= removed(ram[s][w], at_push.limit);
-          end else begin
-            ghost_way_q[s][w] <= aged(ghost_way_q[s][w]);
+      for (int t = 0; t < Subs; t++) begin
+        for (int s = 0; s < Sets; s++) begin
+          for (int w = 0; w < Ways; w++) begin
+            if (sweep || ram_next[t][s][w].valid) begin
+              ghost_way_q[t][s][w] <= '0;
+            end else if (way_drop[t][s][w]) begin
+              ghost_way_q[t][s][w] <= removed(ram[t][s][w], at_push.limit);
+            end else begin
+              ghost_way_q[t][s][w] <= aged(ghost_way_q[t][s][w]);
+            end
           end
         end
       end
@@ -618,7 +652,7 @@ module kt_pol_pipe_formal
   logic cover_scrub_met;
 
   assign cover_hit_bypassed = dut.look_live_q && dut.op0_q.kind == 2'd1 && dut.op0_q.keyed
-                              && |(dut.hit_vec & dut.view_byp_q);
+                              && |(dut.view_hit_q & dut.view_byp_q);
   assign cover_shared_full = push_due && exp_pvd_q.shared && !exp_pvd_q.not_keyed;
   assign cover_scrub_way = dut.phase_q == 2'd1 && dut.op1_q.kind == 2'd2 && dut.op1_q.wr_way;
   assign cover_pace_drop = push_due && exp_pvd_q.result.cause == KP_DROP_PACE;
@@ -661,7 +695,8 @@ module kt_pol_pipe_formal
   end
 
   `KT_ASSERT_ALWAYS(h_phase, dut.phase_q == phase_q && phase_q != 2'd3)
-  `KT_ASSERT_ALWAYS(h_visit, dut.scrub_q == visit_q)
+  `KT_ASSERT_ALWAYS(h_visit, {dut.visit_sub_q, dut.visit_set_q, dut.visit_way_q} == visit_q
+                             && dut.visit_pair_q == 4'(visit_q))
   `KT_ASSERT_ALWAYS(h_owed, dut.owed_q == in_flight)
   `KT_ASSERT_ALWAYS(h_run, run_q <= RunW'(dut.run_q) && dut.run_q <= 6'(KP_FORCE_SCRUB))
   `KT_ASSERT_ALWAYS(h_wait, wait_q <= 3'd2 || dut.run_q == '0)
@@ -677,8 +712,10 @@ module kt_pol_pipe_formal
     sh_choice_q <= sh_choice;
   end
 
-  assign sh_ctx_q = sh_choice_q.use_pair ? shp_q[pair_of(at_push.op)]
-                                         : sh_q[at_push.op.rec.set[SetW-1:0]][sh_choice_q.way];
+  assign sh_ctx_q = sh_choice_q.use_pair
+                    ? shp_q[pair_of(at_push.op)]
+                    : sh_q[sh_choice_q.sub][at_push.op.rec.set[sh_choice_q.sub][SetW-1:0]]
+                          [sh_choice_q.way];
 
   always_comb begin
     op_kind_ok = dut.op1_q.kind == (at_meter.pkt ? 2'd1 : (at_meter.scrub ? 2'd2 : 2'd0));
@@ -690,7 +727,7 @@ module kt_pol_pipe_formal
                && dut.op1_q.b_police == (at_meter.op.b.en && !at_meter.op.cls.b_pacer)
                && dut.op1_q.b_pace == (at_meter.op.b.en && at_meter.op.cls.b_pacer)
                && dut.op1_q.red_drop == at_meter.op.cls.red_drop
-               && dut.op1_q.set == op_set
+               && dut.op1_q.set == op_sets
                && dut.op1_q.tag == at_meter.op.rec.tag
                && dut.op1_q.pair == KT_CLASS_W'(op_pair)
                && dut.op1_q.now == at_meter.op.rec.now
@@ -704,13 +741,16 @@ module kt_pol_pipe_formal
                && dut.op1_q.use_pair == (metered(at_meter.op) && sh_choice.use_pair)
                && dut.op1_q.wr_pair == (metered(at_meter.op) && sh_choice.use_pair)
                && dut.op1_q.wr_way == (metered(at_meter.op) && !sh_choice.use_pair)
-               && (!metered(at_meter.op) || sh_choice.use_pair || dut.op1_q.way == sh_choice.way);
+               && (!metered(at_meter.op) || sh_choice.use_pair
+                   || (dut.op1_q.sub == sh_choice.sub && dut.op1_q.way == sh_choice.way));
     end else if (at_meter.scrub) begin
-      rec_ok = {dut.op1_q.set, dut.op1_q.way} == at_meter.visit
+      rec_ok = {dut.op1_q.sub, dut.op1_q.set[0], dut.op1_q.way} == at_meter.visit
+               && dut.op1_q.set[1] == dut.op1_q.set[0]
                && dut.op1_q.pair == KT_CLASS_W'(at_meter.visit)
                && dut.op1_q.keyed
                && dut.op1_q.now == at_meter.tref
-               && dut.op1_q.wr_way == cleared(sh_q[at_meter.visit[VisitW-1:WayW]]
+               && dut.op1_q.wr_way == cleared(sh_q[at_meter.visit[VisitW-1]]
+                                                 [at_meter.visit[VisitW-2:WayW]]
                                                  [at_meter.visit[WayW-1:0]], at_meter.limit)
                && !dut.op1_q.use_pair;
     end
@@ -725,44 +765,69 @@ module kt_pol_pipe_formal
     end
   end
 
-  // Set view and differences of the op at c3
-  stage_t          at_look;
-  logic            look_table;
-  logic [SetW-1:0] look_set;
-  logic [KT_CLASS_W-1:0] look_pair;
-  tat_t            look_now;
-  tat_t            look_inc_a;
-  tat_t            look_inc_b;
-  logic            view_ok;
+  // Candidate view and differences of the op at c3. A scrub visit reads only
+  // its own sub-table.
+  stage_t                    at_look;
+  logic                      look_table;
+  logic [Subs-1:0][SetW-1:0] look_sets;
+  logic [Subs-1:0]           look_read;
+  logic [KT_CLASS_W-1:0]     look_pair;
+  tat_t                      look_now;
+  tat_t                      look_inc_a;
+  tat_t                      look_inc_b;
+  cands_t                    look_cands;
+  logic                      view_ok;
 
   assign at_look    = stage_q[MeterStage-1];
   assign look_table = at_look.scrub || (at_look.pkt && metered(at_look.op));
-  assign look_set   = at_look.scrub ? at_look.visit[VisitW-1:WayW] : at_look.op.rec.set[SetW-1:0];
+  assign look_sets  = at_look.scrub ? {Subs{at_look.visit[VisitW-2:WayW]}}
+                                    : {at_look.op.rec.set[1][SetW-1:0],
+                                       at_look.op.rec.set[0][SetW-1:0]};
+  assign look_read  = at_look.scrub ? Subs'(1) << at_look.visit[VisitW-1]
+                                    : {Subs{at_look.op.rec.keyed}};
   assign look_pair  = at_look.scrub ? KT_CLASS_W'(at_look.visit) : KT_CLASS_W'(pair_of(at_look.op));
   assign look_now   = at_look.scrub ? at_look.limit : at_look.op.rec.now;
   assign look_inc_a = at_look.pkt && at_look.op.a.en ? tat_t'(at_look.op.a.inc) : '0;
   assign look_inc_b = at_look.pkt && at_look.op.b.en ? tat_t'(at_look.op.b.inc) : '0;
+  assign look_cands = cands_of(sh_q, look_sets);
 
   function automatic logic ctx_ok(logic valid, kp_entry_t e, int unsigned c);
     return !valid || (dut.tat_a_q[c] == e.tat_a && dut.tat_b_q[c] == e.tat_b
                       && dut.d_a_q[c] == e.tat_a - look_now && dut.d_b_q[c] == e.tat_b - look_now
                       && dut.sum_a_q[c] == e.tat_a + look_inc_a
-                      && dut.sum_b_q[c] == e.tat_b + look_inc_b);
+                      && dut.sum_b_q[c] == e.tat_b + look_inc_b
+                      && dut.ctx_above_a_q[c] == above(e.tat_a, look_now)
+                      && dut.ctx_above_b_q[c] == above(e.tat_b, look_now));
   endfunction
 
   always_comb begin
     kp_entry_t pair_e;
-    pair_e  = (32'(look_pair) < Pairs) ? shp_q[ClassW'(look_pair)] : '0;
-    view_ok = dut.now_q == look_now
-              && (at_look.scrub || (dut.now_inc_a_q == at_look.op.rec.now + look_inc_a
-                                    && dut.now_inc_b_q == at_look.op.rec.now + look_inc_b))
-              && dut.pair_valid_q == pair_e.valid && ctx_ok(pair_e.valid, pair_e, Ways);
-    if (at_look.scrub || at_look.op.rec.keyed) begin
+    kp_entry_t e;
+    logic      hit_found;
+    pair_e    = (32'(look_pair) < Pairs) ? shp_q[ClassW'(look_pair)] : '0;
+    hit_found = 1'b0;
+    view_ok   = dut.now_q == look_now
+                && (at_look.scrub || (dut.now_inc_a_q == at_look.op.rec.now + look_inc_a
+                                      && dut.now_inc_b_q == at_look.op.rec.now + look_inc_b))
+                && dut.pair_valid_q == pair_e.valid && ctx_ok(pair_e.valid, pair_e, 1);
+    for (int t = 0; t < Subs; t++) begin
       for (int w = 0; w < Ways; w++) begin
-        view_ok = view_ok && dut.view_valid_q[w] == sh_q[look_set][w].valid
-                  && (!sh_q[look_set][w].valid || at_look.scrub
-                      || dut.view_match_q[w] == (sh_q[look_set][w].tag == at_look.op.rec.tag))
-                  && ctx_ok(sh_q[look_set][w].valid, sh_q[look_set][w], w);
+        e = look_cands[t][w];
+        if (look_read[t]) begin
+          view_ok = view_ok && dut.view_valid_q[t*Ways+w] == e.valid
+                    && (!e.valid || (dut.above_a_q[t*Ways+w] == above(e.tat_a, look_now)
+                                     && dut.above_b_q[t*Ways+w] == above(e.tat_b, look_now)));
+          if (!at_look.scrub) begin
+            view_ok = view_ok
+                      && (!e.valid || dut.view_match_q[t*Ways+w] == (e.tag == at_look.op.rec.tag))
+                      && dut.view_hit_q[t*Ways+w] == (!hit_found && e.valid
+                                                      && e.tag == at_look.op.rec.tag);
+            if (!hit_found && e.valid && e.tag == at_look.op.rec.tag) begin
+              view_ok   = view_ok && ctx_ok(1'b1, e, 0);
+              hit_found = 1'b1;
+            end
+          end
+        end
       end
     end
   end
@@ -778,12 +843,14 @@ module kt_pol_pipe_formal
                      && d(tat, floor_q) > -((diff_t'(1) <<< KeepLog2) + (diff_t'(1) <<< 41)));
   endfunction
 
-  for (genvar s = 0; s < Sets; s++) begin : g_h_ghost
-    for (genvar w = 0; w < Ways; w++) begin : g_w
-      `KT_ASSERT_ALWAYS(h_ghost_way, sweep || (ghost_near(ghost_way_q[s][w].live_a,
-                                                          ghost_way_q[s][w].tat_a)
-                                                && ghost_near(ghost_way_q[s][w].live_b,
-                                                              ghost_way_q[s][w].tat_b)))
+  for (genvar t = 0; t < Subs; t++) begin : g_h_ghost
+    for (genvar s = 0; s < Sets; s++) begin : g_s
+      for (genvar w = 0; w < Ways; w++) begin : g_w
+        `KT_ASSERT_ALWAYS(h_ghost_way, sweep || (ghost_near(ghost_way_q[t][s][w].live_a,
+                                                            ghost_way_q[t][s][w].tat_a)
+                                                  && ghost_near(ghost_way_q[t][s][w].live_b,
+                                                                ghost_way_q[t][s][w].tat_b)))
+      end
     end
   end
 
@@ -815,13 +882,17 @@ module kt_pol_pipe_formal
     end
     for (int k = 0; k < Stages; k++) begin
       if (stage_q[k].pkt) begin
-        for (int s = 0; s < Sets; s++) begin
-          for (int w = 0; w < Ways; w++) begin
-            flight_ok = flight_ok
-                        && (!ghost_way_q[s][w].live_a
-                            || below(ghost_way_q[s][w].tat_a, stage_q[k].op.rec.now, KeepLog2 + 1))
-                        && (!ghost_way_q[s][w].live_b
-                            || below(ghost_way_q[s][w].tat_b, stage_q[k].op.rec.now, KeepLog2 + 1));
+        for (int t = 0; t < Subs; t++) begin
+          for (int s = 0; s < Sets; s++) begin
+            for (int w = 0; w < Ways; w++) begin
+              flight_ok = flight_ok
+                          && (!ghost_way_q[t][s][w].live_a
+                              || below(ghost_way_q[t][s][w].tat_a, stage_q[k].op.rec.now,
+                                       KeepLog2 + 1))
+                          && (!ghost_way_q[t][s][w].live_b
+                              || below(ghost_way_q[t][s][w].tat_b, stage_q[k].op.rec.now,
+                                       KeepLog2 + 1));
+            end
           end
         end
         for (int p = 0; p < Pairs; p++) begin
@@ -841,9 +912,11 @@ module kt_pol_pipe_formal
   `KT_ASSERT_ALWAYS(h_sweep_start, sweep || dut.sweep_q == '0)
   `KT_ASSERT_ALWAYS(h_state, dut.state_q != 2'd3 && sweep == (dut.state_q == 2'd0))
 
-  for (genvar s = 0; s < Sets; s++) begin : g_h_swept
-    for (genvar w = 0; w < Ways; w++) begin : g_w
-      `KT_ASSERT_ALWAYS(h_swept, !sweep || SetW'(s) >= dut.sweep_q || !ram[s][w].valid)
+  for (genvar t = 0; t < Subs; t++) begin : g_h_swept
+    for (genvar s = 0; s < Sets; s++) begin : g_s
+      for (genvar w = 0; w < Ways; w++) begin : g_w
+        `KT_ASSERT_ALWAYS(h_swept, !sweep || SetW'(s) >= dut.sweep_q || !ram[t][s][w].valid)
+      end
     end
   end
 `endif

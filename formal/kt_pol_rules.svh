@@ -20,33 +20,58 @@
   endfunction
 
   typedef struct packed {
-    logic            use_pair;
-    logic [WayW-1:0] way;
-    logic            fresh;
+    logic                use_pair;
+    logic [KP_SUB_W-1:0] sub;
+    logic [WayW-1:0]     way;
+    logic                fresh;
   } choice_t;
 
-  // Hit, else the lowest invalid way, else the lowest idle way, else the pair
-  function automatic choice_t choose(kp_entry_t [Ways-1:0] set_e, kp_entry_t pair_e, kp_op_t op);
-    choice_t c;
-    logic    found;
+  typedef kp_entry_t [Ways-1:0] set_t;
+  typedef set_t [KP_SUBS-1:0] cands_t;  // the two candidate sets of an op
+
+  function automatic int unsigned busy_ways(set_t set_e, tat_t now);
+    int unsigned n;
+    n = 0;
+    for (int w = 0; w < Ways; w++) begin
+      n = n + 32'(set_e[w].valid && !idle(set_e[w], now));
+    end
+    return n;
+  endfunction
+
+  // A hit in either set, sub-table 0 first. Else the set with fewer busy
+  // ways, sub-table 0 on a tie, at its lowest invalid way, else its lowest
+  // idle way. Else the pair.
+  function automatic choice_t choose(cands_t sets_e, kp_entry_t pair_e, kp_op_t op);
+    choice_t     c;
+    logic        found;
+    int unsigned busy0, busy1;
+    logic [KP_SUB_W-1:0] t;
     c     = '0;
     found = 1'b0;
     if (op.rec.keyed) begin
-      for (int w = 0; w < Ways; w++) begin
-        if (!found && set_e[w].valid && set_e[w].tag == op.rec.tag) begin
-          c.way = WayW'(w);
-          found = 1'b1;
+      for (int s = 0; s < KP_SUBS; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          if (!found && sets_e[s][w].valid && sets_e[s][w].tag == op.rec.tag) begin
+            c.sub = KP_SUB_W'(s);
+            c.way = WayW'(w);
+            found = 1'b1;
+          end
         end
       end
+      busy0 = busy_ways(sets_e[0], op.rec.now);
+      busy1 = busy_ways(sets_e[1], op.rec.now);
+      t     = KP_SUB_W'(busy1 < busy0);
       for (int w = 0; w < Ways; w++) begin
-        if (!found && !set_e[w].valid) begin
+        if (!found && !sets_e[t][w].valid) begin
+          c.sub   = t;
           c.way   = WayW'(w);
           c.fresh = 1'b1;
           found   = 1'b1;
         end
       end
       for (int w = 0; w < Ways; w++) begin
-        if (!found && idle(set_e[w], op.rec.now)) begin
+        if (!found && idle(sets_e[t][w], op.rec.now)) begin
+          c.sub   = t;
           c.way   = WayW'(w);
           c.fresh = 1'b1;
           found   = 1'b1;
@@ -166,9 +191,10 @@
     return e;
   endfunction
 
-  // Scrub visit q covers way q % Ways of set q / Ways, and shared pair q mod 16
-  function automatic logic visits_way(int unsigned visit, int unsigned set, int unsigned way);
-    return visit == set * Ways + way;
+  // Scrub visit q = Ways * (Sets * sub-table + set) + way, with shared pair q mod 16
+  function automatic logic visits_way(int unsigned visit, int unsigned sub, int unsigned set,
+                                      int unsigned way);
+    return visit == (sub * Sets + set) * Ways + way;
   endfunction
 
   function automatic logic visits_pair(int unsigned visit, int unsigned pair);

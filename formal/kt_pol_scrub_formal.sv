@@ -5,13 +5,14 @@ module kt_pol_scrub_formal
   import kt_pkg::*;
   import kt_pol_pkg::*;
 #(
-  parameter  int unsigned Sets   = 4,
+  parameter  int unsigned Sets   = 2,  // sets of one sub-table
   parameter  int unsigned Ways   = 2,
   parameter  int unsigned TagW   = 2,  // tag bits that vary, so flows collide
   parameter  int unsigned ClassW = 2,  // class bits that vary, so packets share pairs
   localparam int unsigned SetW   = $clog2(Sets),
   localparam int unsigned WayW   = $clog2(Ways),
-  localparam int unsigned VisitW = $clog2(Sets * Ways),
+  localparam int unsigned Subs   = KP_SUBS,
+  localparam int unsigned VisitW = $clog2(Subs * Sets * Ways),
   localparam int unsigned Pairs  = 1 << ClassW
 ) (
   input logic                clk_i,
@@ -59,7 +60,8 @@ module kt_pol_scrub_formal
   assign op_vrd = kt_verdict_t'(op_i.vrd);
 
   assign env_op_ok = scrub_i || (op_vrd.cls[KT_CLASS_W-1:ClassW] == '0
-                                 && op_i.rec.set[KP_SET_W-1:SetW] == '0
+                                 && op_i.rec.set[0][KP_SET_W-1:SetW] == '0
+                                 && op_i.rec.set[1][KP_SET_W-1:SetW] == '0
                                  && op_i.rec.tag[KP_TAG_W-1:TagW] == '0
                                  && !op_i.a.inc[KP_INC_W-1] && !op_i.b.inc[KP_INC_W-1]);
 
@@ -98,19 +100,29 @@ module kt_pol_scrub_formal
   // ---------------------------------------------------------------------------
   // Both take every packet by the same rules. Only the scrubbed one takes
   // the scrub visits.
-  kp_entry_t [Sets-1:0][Ways-1:0] sc_q, sc_d, un_q, un_d;
+  typedef kp_entry_t [Subs-1:0][Sets-1:0][Ways-1:0] table_t;
+
+  table_t sc_q, sc_d, un_q, un_d;
   kp_entry_t [Pairs-1:0] sc_pair_q, sc_pair_d, un_pair_q, un_pair_d;
-  logic      [SetW-1:0]  op_set;
+  logic      [Subs-1:0][SetW-1:0] op_sets;
   logic      [ClassW-1:0] op_pair;
   logic                  packet;
   tat_t                  limit;
   choice_t               sc_choice, un_choice;
   metered_t              sc_met, un_met;
   outcome_t              sc_out, un_out;
-  logic [Sets-1:0][Ways-1:0] way_cleared;
+  logic [Subs-1:0][Sets-1:0][Ways-1:0] way_cleared;
   logic [Pairs-1:0]      pair_cleared;
 
-  assign op_set  = op_i.rec.set[SetW-1:0];
+  assign op_sets = {op_i.rec.set[1][SetW-1:0], op_i.rec.set[0][SetW-1:0]};
+
+  function automatic cands_t cands_of(table_t tbl);
+    cands_t c;
+    for (int t = 0; t < Subs; t++) begin
+      c[t] = tbl[t][op_sets[t]];
+    end
+    return c;
+  endfunction
   assign op_pair = pair_of(op_i);
   assign packet  = !scrub_i && metered(op_i);
   assign limit   = visit_limit(tref_i, max_tol_i);
@@ -120,11 +132,13 @@ module kt_pol_scrub_formal
     sc_pair_d = sc_pair_q;
     un_d      = un_q;
     un_pair_d = un_pair_q;
-    sc_choice = choose(sc_q[op_set], sc_pair_q[op_pair], op_i);
-    un_choice = choose(un_q[op_set], un_pair_q[op_pair], op_i);
-    sc_met    = apply(sc_choice.use_pair ? sc_pair_q[op_pair] : sc_q[op_set][sc_choice.way],
+    sc_choice = choose(cands_of(sc_q), sc_pair_q[op_pair], op_i);
+    un_choice = choose(cands_of(un_q), un_pair_q[op_pair], op_i);
+    sc_met    = apply(sc_choice.use_pair ? sc_pair_q[op_pair]
+                                         : sc_q[sc_choice.sub][op_sets[sc_choice.sub]][sc_choice.way],
                       sc_choice.fresh, op_i);
-    un_met    = apply(un_choice.use_pair ? un_pair_q[op_pair] : un_q[op_set][un_choice.way],
+    un_met    = apply(un_choice.use_pair ? un_pair_q[op_pair]
+                                         : un_q[un_choice.sub][op_sets[un_choice.sub]][un_choice.way],
                       un_choice.fresh, op_i);
     sc_out    = '0;
     un_out    = '0;
@@ -137,20 +151,23 @@ module kt_pol_scrub_formal
       if (sc_choice.use_pair) begin
         sc_pair_d[op_pair] = written(sc_met, '0);
       end else begin
-        sc_d[op_set][sc_choice.way] = written(sc_met, op_i.rec.tag);
+        sc_d[sc_choice.sub][op_sets[sc_choice.sub]][sc_choice.way] = written(sc_met, op_i.rec.tag);
       end
       if (un_choice.use_pair) begin
         un_pair_d[op_pair] = written(un_met, '0);
       end else begin
-        un_d[op_set][un_choice.way] = written(un_met, op_i.rec.tag);
+        un_d[un_choice.sub][op_sets[un_choice.sub]][un_choice.way] = written(un_met, op_i.rec.tag);
       end
     end
 
-    for (int s = 0; s < Sets; s++) begin
-      for (int w = 0; w < Ways; w++) begin
-        way_cleared[s][w] = scrub_i && visits_way(32'(visit_i), s, w) && cleared(sc_q[s][w], limit);
-        if (way_cleared[s][w]) begin
-          sc_d[s][w].valid = 1'b0;
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          way_cleared[t][s][w] = scrub_i && visits_way(32'(visit_i), t, s, w)
+                                 && cleared(sc_q[t][s][w], limit);
+          if (way_cleared[t][s][w]) begin
+            sc_d[t][s][w].valid = 1'b0;
+          end
         end
       end
     end
@@ -246,15 +263,16 @@ module kt_pol_scrub_formal
     return !e.valid || (e.tat_a < top && e.tat_b < top);
   endfunction
 
-  function automatic logic all_in_range(kp_entry_t [Sets-1:0][Ways-1:0] sc,
-                                        kp_entry_t [Sets-1:0][Ways-1:0] un,
+  function automatic logic all_in_range(table_t sc, table_t un,
                                         kp_entry_t [Pairs-1:0] sc_pair,
                                         kp_entry_t [Pairs-1:0] un_pair, tat_t base);
     logic ok;
     ok = base < (tat_t'(1) << SpanLog2);
-    for (int s = 0; s < Sets; s++) begin
-      for (int w = 0; w < Ways; w++) begin
-        ok = ok && in_range(sc[s][w]) && in_range(un[s][w]);
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          ok = ok && in_range(sc[t][s][w]) && in_range(un[t][s][w]);
+        end
       end
     end
     for (int p = 0; p < Pairs; p++) begin
@@ -263,13 +281,15 @@ module kt_pol_scrub_formal
     return ok;
   endfunction
 
-  logic [Sets-1:0]  set_ok;
+  logic [Subs*Sets-1:0] set_ok;  // set s of sub-table t at t * Sets + s
   logic [Pairs-1:0] pair_ok;
   logic             range_ok;
 
   always_comb begin
-    for (int s = 0; s < Sets; s++) begin
-      set_ok[s] = set_alike(sc_q[s], un_q[s], floor_q);
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        set_ok[t*Sets+s] = set_alike(sc_q[t][s], un_q[t][s], floor_q);
+      end
     end
     for (int p = 0; p < Pairs; p++) begin
       pair_ok[p] = pair_alike(sc_pair_q[p], un_pair_q[p], floor_q);
@@ -296,14 +316,16 @@ module kt_pol_scrub_formal
   logic      choice_ok;
   logic      mono_ok;
 
-  assign sc_ctx = sc_choice.use_pair ? sc_pair_q[op_pair] : sc_q[op_set][sc_choice.way];
-  assign un_ctx = un_choice.use_pair ? un_pair_q[op_pair] : un_q[op_set][un_choice.way];
+  assign sc_ctx = sc_choice.use_pair ? sc_pair_q[op_pair]
+                                     : sc_q[sc_choice.sub][op_sets[sc_choice.sub]][sc_choice.way];
+  assign un_ctx = un_choice.use_pair ? un_pair_q[op_pair]
+                                     : un_q[un_choice.sub][op_sets[un_choice.sub]][un_choice.way];
   assign margin = wide_t'({max_tol_i, KP_FRAC_W'(0)});
 
   // Contexts the scrub visit looks at
   kp_entry_t sc_visited, sc_visited_pair;
 
-  assign sc_visited      = sc_q[visit_i[VisitW-1:WayW]][visit_i[WayW-1:0]];
+  assign sc_visited      = sc_q[visit_i[VisitW-1]][visit_i[VisitW-2:WayW]][visit_i[WayW-1:0]];
   assign sc_visited_pair = (32'(visit_i) % KP_CLASSES < Pairs)
                            ? sc_pair_q[ClassW'(32'(visit_i) % KP_CLASSES)] : '0;
 
@@ -327,9 +349,9 @@ module kt_pol_scrub_formal
   endfunction
 
   // A way a packet overwrites while its old context stays live was a hit
-  function automatic logic displaced(kp_entry_t [Ways-1:0] set_e, choice_t c);
+  function automatic logic displaced(cands_t sets_e, choice_t c);
     kp_entry_t e;
-    e = set_e[c.way];
+    e = sets_e[c.sub][c.way];
     return !packet || c.use_pair || !live(e, op_time)
            || (!c.fresh && e.valid && e.tag == op_i.rec.tag);
   endfunction
@@ -343,15 +365,19 @@ module kt_pol_scrub_formal
     order_ok = ordered(sc_pair_q[op_pair]) && ordered(un_pair_q[op_pair]);
     dead_ok  = settled(sc_pair_q[op_pair]) && settled(un_pair_q[op_pair]);
     limit_ok = limited(sc_visited) && limited(sc_visited_pair);
-    for (int w = 0; w < Ways; w++) begin
-      order_ok = order_ok && ordered(sc_q[op_set][w]) && ordered(un_q[op_set][w]);
-      dead_ok  = dead_ok && settled(sc_q[op_set][w]) && settled(un_q[op_set][w]);
+    for (int t = 0; t < Subs; t++) begin
+      for (int w = 0; w < Ways; w++) begin
+        order_ok = order_ok && ordered(sc_q[t][op_sets[t]][w]) && ordered(un_q[t][op_sets[t]][w]);
+        dead_ok  = dead_ok && settled(sc_q[t][op_sets[t]][w]) && settled(un_q[t][op_sets[t]][w]);
+      end
     end
 
     // A cleared context is not live after the visit
-    for (int s = 0; s < Sets; s++) begin
-      for (int w = 0; w < Ways; w++) begin
-        dead_ok = dead_ok && (!way_cleared[s][w] || !live(sc_q[s][w], op_time));
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          dead_ok = dead_ok && (!way_cleared[t][s][w] || !live(sc_q[t][s][w], op_time));
+        end
       end
     end
     for (int p = 0; p < Pairs; p++) begin
@@ -360,10 +386,12 @@ module kt_pol_scrub_formal
 
     // Live after the op means live before it
     mono_ok = 1'b1;
-    for (int s = 0; s < Sets; s++) begin
-      for (int w = 0; w < Ways; w++) begin
-        mono_ok = mono_ok && (!live(sc_q[s][w], op_time) || live(sc_q[s][w], floor_q))
-                  && (!live(un_q[s][w], op_time) || live(un_q[s][w], floor_q));
+    for (int t = 0; t < Subs; t++) begin
+      for (int s = 0; s < Sets; s++) begin
+        for (int w = 0; w < Ways; w++) begin
+          mono_ok = mono_ok && (!live(sc_q[t][s][w], op_time) || live(sc_q[t][s][w], floor_q))
+                    && (!live(un_q[t][s][w], op_time) || live(un_q[t][s][w], floor_q));
+        end
       end
     end
     for (int p = 0; p < Pairs; p++) begin
@@ -383,22 +411,24 @@ module kt_pol_scrub_formal
     assume_sets : assume (&set_ok);
     assume_pairs : assume (&pair_ok);
     assume_range : assume (range_ok);
-    step_view : assert (set_alike(sc_q[op_set], un_q[op_set], floor_q)
+    step_view : assert (set_alike(sc_q[0][op_sets[0]], un_q[0][op_sets[0]], floor_q)
+                        && set_alike(sc_q[1][op_sets[1]], un_q[1][op_sets[1]], floor_q)
                         && pair_alike(sc_pair_q[op_pair], un_pair_q[op_pair], floor_q));
     step_order : assert (order_ok);
     step_limit : assert (limit_ok);
     step_dead : assert (dead_ok);
     step_choice : assert (!packet || choice_ok);
     step_mono : assert (mono_ok);
-    step_displaced : assert (displaced(sc_q[op_set], sc_choice) && displaced(un_q[op_set], un_choice));
+    step_displaced : assert (displaced(cands_of(sc_q), sc_choice)
+                             && displaced(cands_of(un_q), un_choice));
     step_meter : assert (!packet || sc_met == un_met);
     step_outcome : assert (sc_out == un_out);
     step_range : assert (all_in_range(sc_d, un_d, sc_pair_d, un_pair_d, op_time));
   end
 
-  for (genvar s = 0; s < Sets; s++) begin : g_step_set
+  for (genvar i = 0; i < Subs * Sets; i++) begin : g_step_set
     always_comb begin
-      step_set : assert (set_alike(sc_d[s], un_d[s], op_time));
+      step_set : assert (set_alike(sc_d[i/Sets][i%Sets], un_d[i/Sets][i%Sets], op_time));
     end
   end
 

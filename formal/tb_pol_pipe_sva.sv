@@ -3,7 +3,7 @@ module tb_pol_pipe_sva;
   import kt_pkg::*;
   import kt_pol_pkg::*;
 
-  localparam int unsigned Sets = 4;
+  localparam int unsigned Sets = 2;  // sets of one sub-table
   localparam int unsigned Ways = 2;
   localparam int unsigned Depth = 8;  // packets accepted and not yet issued
 
@@ -94,7 +94,8 @@ module tb_pol_pipe_sva;
     v.cls           = KT_CLASS_W'($urandom_range(3, 0));
     v.flow          = KT_FLOW_W'($urandom);
     o.rec.keyed     = chance(keyed_pct);
-    o.rec.set       = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[0]    = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[1]    = KP_SET_W'($urandom_range(Sets - 1, 0));
     o.rec.tag       = KP_TAG_W'($urandom_range(3, 0));
     o.rec.len       = KP_LEN_W'($urandom);
     o.rec.len_sat   = chance(5);

@@ -3,9 +3,9 @@ module tb_pol_scrub;
   import kt_pkg::*;
   import kt_pol_pkg::*;
 
-  localparam int unsigned Sets = 4;
+  localparam int unsigned Sets = 2;  // sets of one sub-table
   localparam int unsigned Ways = 2;
-  localparam int unsigned VisitW = $clog2(Sets * Ways);
+  localparam int unsigned VisitW = $clog2(KP_SUBS * Sets * Ways);
   localparam longint unsigned Span = 64'(1) << (KP_TAT_W - 2);  // op times after the sweep
 
   typedef logic [KP_TAT_W-1:0] tat_t;
@@ -71,7 +71,8 @@ module tb_pol_scrub;
     v              = '0;
     v.cls          = KT_CLASS_W'($urandom_range(3, 0));
     o.rec.keyed    = chance(keyed_pct);
-    o.rec.set      = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[0]   = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[1]   = KP_SET_W'($urandom_range(Sets - 1, 0));
     o.rec.tag      = KP_TAG_W'($urandom_range(3, 0));
     o.rec.now      = now;
     o.cls.red_drop = chance(50);
