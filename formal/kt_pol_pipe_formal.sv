@@ -794,8 +794,8 @@ module kt_pol_pipe_formal
   function automatic logic ctx_ok(logic valid, kp_entry_t e, int unsigned c);
     return !valid || (dut.tat_a_q[c] == e.tat_a && dut.tat_b_q[c] == e.tat_b
                       && dut.d_a_q[c] == e.tat_a - look_now && dut.d_b_q[c] == e.tat_b - look_now
-                      && dut.sum_a_q[c] == e.tat_a + look_inc_a
-                      && dut.sum_b_q[c] == e.tat_b + look_inc_b
+                      && dut.sum_a[c] == e.tat_a + look_inc_a
+                      && dut.sum_b[c] == e.tat_b + look_inc_b
                       && dut.ctx_above_a_q[c] == above(e.tat_a, look_now)
                       && dut.ctx_above_b_q[c] == above(e.tat_b, look_now));
   endfunction

@@ -422,6 +422,8 @@ module kt_pol_pipe
   // three cycles: difference, compare and choice, update. Differences and
   // sums are formed on the result and on the view in parallel and selected
   // after the adders, which keeps the bypass select off the carry chains.
+  // TAT + inc waits for c3, beside the tolerance compares, because c2 already
+  // holds the hit select and a difference per TAT.
   // Only the hit way and the shared pair go on as contexts, because an
   // inserted way starts new. Every way keeps its d(TAT, now) > 0 bits for the
   // busy count.
@@ -439,30 +441,34 @@ module kt_pol_pipe
   logic [Ctxs-1:0] ctx_byp;
   tat_t [Ctxs-1:0] ctx_ta;
   tat_t [Ctxs-1:0] ctx_tb;
-  tat_t res_d_a, res_d_b, res_sum_a, res_sum_b;
+  tat_t res_d_a, res_d_b;
   tat_t [ Ctxs-1:0] tat_a_q;
   tat_t [ Ctxs-1:0] tat_b_q;
   tat_t [ Ctxs-1:0] d_a_q;
   tat_t [ Ctxs-1:0] d_b_q;
-  tat_t [ Ctxs-1:0] sum_a_q;
-  tat_t [ Ctxs-1:0] sum_b_q;
   logic [ Ctxs-1:0] ctx_above_a_q;
   logic [ Ctxs-1:0] ctx_above_b_q;
   logic [Cands-1:0] above_a_q;  // d(TAT, now) > 0 of each way
   logic [Cands-1:0] above_b_q;
 
-  // d(tat, now) > 0, with the zero test on the operands beside the carry chain
+  // d(tat, now) > 0. The sign of the difference is the top bits and the
+  // borrow out of the bits below them. That borrow is formed from two half
+  // compares, because now_q drives 26 of these and one 45-bit chain with that
+  // load misses the cycle. The zero test runs on the operands beside it.
+  localparam int unsigned HalfW = (KP_TAT_W - 1) / 2;
+
   function automatic logic later(tat_t tat, tat_t now);
-    tat_t diff;
-    diff = tat - now;
-    return !diff[KP_TAT_W-1] && tat != now;
+    logic low_less, high_less, high_equal, borrow;
+    low_less   = tat[HalfW-1:0] < now[HalfW-1:0];
+    high_less  = tat[KP_TAT_W-2:HalfW] < now[KP_TAT_W-2:HalfW];
+    high_equal = tat[KP_TAT_W-2:HalfW] == now[KP_TAT_W-2:HalfW];
+    borrow     = high_less || (high_equal && low_less);
+    return !(tat[KP_TAT_W-1] ^ now[KP_TAT_W-1] ^ borrow) && tat != now;
   endfunction
 
   assign diff_load   = phase_q == 2'd2 && uses_table;
   assign res_d_a     = res_ta_q - now_q;
   assign res_d_b     = res_tb_q - now_q;
-  assign res_sum_a   = res_ta_q + tat_t'(op0_q.inc_a);
-  assign res_sum_b   = res_tb_q + tat_t'(op0_q.inc_b);
   assign res_above_a = later(res_ta_q, now_q);
   assign res_above_b = later(res_tb_q, now_q);
 
@@ -486,8 +492,6 @@ module kt_pol_pipe
         tat_b_q[c]       <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
         d_a_q[c]         <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
         d_b_q[c]         <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
-        sum_a_q[c]       <= ctx_byp[c] ? res_sum_a : ctx_ta[c] + tat_t'(op0_q.inc_a);
-        sum_b_q[c]       <= ctx_byp[c] ? res_sum_b : ctx_tb[c] + tat_t'(op0_q.inc_b);
         ctx_above_a_q[c] <= ctx_byp[c] ? res_above_a : later(ctx_ta[c], now_q);
         ctx_above_b_q[c] <= ctx_byp[c] ? res_above_b : later(ctx_tb[c], now_q);
       end
@@ -515,6 +519,8 @@ module kt_pol_pipe
   logic any_hit, all_busy;
   logic [Ctxs-1:0] conf_a;  // d <= tolerance
   logic [Ctxs-1:0] conf_b;
+  tat_t [Ctxs-1:0] sum_a;
+  tat_t [Ctxs-1:0] sum_b;
   logic [KP_TAT_W:0] lim_a, lim_b;
 
   assign lim_a = (KP_TAT_W + 1)'({op0_q.tol_a, KP_FRAC_W'(0)});
@@ -523,6 +529,8 @@ module kt_pol_pipe
   for (genvar c = 0; c < Ctxs; c++) begin : g_compare
     assign conf_a[c] = $signed({d_a_q[c][KP_TAT_W-1], d_a_q[c]}) <= $signed(lim_a);
     assign conf_b[c] = $signed({d_b_q[c][KP_TAT_W-1], d_b_q[c]}) <= $signed(lim_b);
+    assign sum_a[c]  = tat_a_q[c] + tat_t'(op0_q.inc_a);
+    assign sum_b[c]  = tat_b_q[c] + tat_t'(op0_q.inc_b);
   end
 
   assign busy     = view_valid_q & (above_a_q | above_b_q);
@@ -632,12 +640,12 @@ module kt_pol_pipe
         mtr_a_d.above = ctx_above_a_q[c];
         mtr_a_d.conf  = conf_a[c];
         mtr_a_d.tat   = tat_a_q[c];
-        mtr_a_d.sum   = sum_a_q[c];
+        mtr_a_d.sum   = sum_a[c];
         mtr_a_d.delay = d_a_q[c][DiffW-1:KP_FRAC_W];
         mtr_b_d.above = ctx_above_b_q[c];
         mtr_b_d.conf  = conf_b[c];
         mtr_b_d.tat   = tat_b_q[c];
-        mtr_b_d.sum   = sum_b_q[c];
+        mtr_b_d.sum   = sum_b[c];
         mtr_b_d.delay = d_b_q[c][DiffW-1:KP_FRAC_W];
       end
     end
