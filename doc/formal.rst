@@ -278,12 +278,12 @@ Policer pipe
 ============
 
 We prove the policer engine's pipeline ``kt_pol_pipe`` with SymbiYosys at
-four sets and two ways, with ``kt_pol_table`` at that size and the flop model
-of the RAM wrapper behind it (both built with ``Sets = 4`` and ``Ways = 2``).
-TATs, packet times, increments and tolerances keep their full widths.
-Properties 1, 2, 4 and 5 below are proved unbounded by k-induction. Property 3
-is proved unbounded on the metering rules alone, for runs of up to 2^38 ns
-after a sweep (see Policer scrubbing), and a local form of it is checked in
+two sub-tables of two sets of two ways, four sets of two ways in all, with
+``kt_pol_table`` at that size and the flop model of the RAM wrapper behind it
+(both built with ``Sets = 2`` and ``Ways = 2``). TATs, packet times,
+increments and tolerances keep their full widths. Properties 1, 2, 4 and 5
+below are proved unbounded by k-induction. Property 3 does not hold with two
+sub-tables (see Policer scrubbing), and a local form of it is checked in
 simulation only. ``make formal`` also runs every task of
 ``formal/kt_pol_pipe.sby`` and ``formal/kt_pol_scrub.sby`` and fails on a
 failed, undecided or broken task. ``make test-formal-sva`` and
@@ -299,14 +299,16 @@ op at issue (a packet op at ``op_ready_o``, a scrub visit with its ``t_ref``
 and the largest tolerance) and carries the record beside the op to c5. The
 metering rules of the engine specification (Metering, Lookup, Scrubbing) are
 written out once, as functions in ``formal/kt_pol_rules.svh``. The harness
-applies them to two shadows of the 8 ways and the shared pairs:
+applies them to two shadows of the 8 ways and the shared pairs, in which an
+op looks up set ``set[0]`` of sub-table 0 and set ``set[1]`` of sub-table 1:
 
 * the serial shadow applies each op whole at its c4, in issue order, and
   gives the extended verdict each packet must receive;
 * the unscrubbed shadow does the same but skips every scrub visit.
 
-A visit to pair ``q`` also looks at shared pair ``q mod 16``. At this size
-``q`` runs from 0 to 7, so pairs 8 to 15 are never visited.
+Visit ``q`` covers way ``q mod 2`` of set ``(q / 2) mod 2`` of sub-table
+``q / 4`` and also looks at shared pair ``q mod 16``. At this size ``q`` runs
+from 0 to 7, so pairs 8 to 15 are never visited.
 
 Environment
 -----------
@@ -319,8 +321,11 @@ Input                               Rule
 ``rst_ni``                          low in the first cycle, free afterwards
 ``op_valid_i``, ``op_i``            an op stays at issue unchanged until it issues
                                     and carries the next sequence number in its
-                                    verdict. Its class is below 4, its set below 4,
-                                    its tag below 4 and both increments below 2^38.
+                                    verdict. Its class is below 4, both its sets
+                                    below 2, its tag below 4 and both increments
+                                    below 2^38. The two sets and the tag are free
+                                    of each other, so keys that share one set and
+                                    the tag occur.
                                     No op waits during a sweep.
 ``held_valid_i``, ``held_now_i``    high with the op's time while an op is at issue,
                                     low during a sweep
@@ -360,9 +365,11 @@ in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
        context. The serial shadow applies scrub visits by the rule of the
        specification, so a scrub invalidates exactly the contexts it should.
    * - 2
-     - ``one_way``, ``one_way_per_flow`` (in the pipe)
-     - No tag is valid in two ways of a set in the table, and no lookup sees
-       two hits.
+     - ``one_way``, ``one_way_per_set`` and ``hit_one_hot`` (in the pipe)
+     - No tag is valid in two ways of one set in the table, no lookup sees
+       two hits in one set, and the hit that the pipe selects is one way.
+       Keys that share one set and the tag can hit in both candidate sets,
+       so the rule is stated per set.
    * - 3
      - ``unscrubbed_outcome``, ``scrub_limit``, ``scrubbed_idle``, and
        ``outcome_equal`` in the rules harness
@@ -393,7 +400,7 @@ Results
 -------
 
 Run times are wall times of ``make formal`` with two jobs on the development
-machine, where the policer job takes about 7 minutes.
+machine, where the policer job takes about 13 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -409,24 +416,24 @@ machine, where the policer job takes about 7 minutes.
      - smtbmc, Bitwuzla
      - k-induction, 10
      - pass, unbounded
-     - 35 s
+     - 45 s
    * - ``serial``
      - 1, 2, 4, 5
      - smtbmc, Bitwuzla
      - k-induction, 7
      - pass, unbounded
-     - 6.5 min
+     - 9.7 min
    * - ``reach_*``
      - reachability
      - smtbmc, Bitwuzla
-     - BMC, 22
+     - BMC, 22 (28 for ``reach_shared``)
      - all five reached
      - under 2 min each
 
 The ``serial`` induction closes with a window of six cycles. Nearly all of its
 time goes into that one step, where the solver shows that the design's
-lookup and meter give the serial result from a set view that matches the
-shadow. Depth 10 closes as well but takes 7 minutes.
+lookup and meter give the serial result from a candidate view that matches
+the shadow.
 
 Property 3 is not proved on this harness. Without a bound it does not hold,
 because a shadow that never scrubs sees its old TATs wrap after 2^39 ns.
@@ -437,8 +444,9 @@ minutes on its last step (Yices after 5 minutes on step 16).
 ``unscrubbed_outcome`` is therefore left out of ``make formal`` and checked in
 simulation only. Property 1 shows that the design gives every packet the
 result of the serial shadow, which applies each scrub visit by its rule in
-issue order, so property 3 follows from the same statement on the rules
-alone. That statement is proved in Policer scrubbing.
+issue order, so property 3 reduces to the same statement on the rules alone.
+With two sub-tables that statement is false, and Policer scrubbing gives the
+failing cases.
 
 We also state a local form of the property. When the design
 clears the valid bit of a way (a table write) or of a shared pair outside the
@@ -497,14 +505,14 @@ happens to fail.
 =====================  ================================================  ========
 Task                   Case                                              Step
 =====================  ================================================  ========
-``reach_hit``          a keyed packet hits a way bypassed from the op    14
+``reach_hit``          a keyed packet hits a way bypassed from the op    11
                        one slot older
-``reach_scrub``        a scrub visit invalidates a way                   15
-``reach_pace``         a packet is dropped for pace overflow             16
-``reach_scrub_met``    a packet meets a new context where the            18
+``reach_scrub``        a scrub visit invalidates a way                   12
+``reach_pace``         a packet is dropped for pace overflow             13
+``reach_scrub_met``    a packet meets a new context where the            15
                        unscrubbed shadow keeps an old one
-``reach_shared``       a keyed packet finds its set full and uses the    19
-                       shared pair
+``reach_shared``       a keyed packet finds all four ways of its two     22
+                       sets busy and uses the shared pair
 =====================  ================================================  ========
 
 Simulation
@@ -517,15 +525,20 @@ bring rare time steps (back, or 2^30 ns forward) and resets. It runs 40,000
 cycles per seed. The testbench fails if a run misses a bypassed hit, a full
 set, a scrub invalidation, a packet meeting a scrubbed context, a pace
 overflow or a forced scrub slot. Each seed sees about a thousand packets meet
-a scrubbed context.
+a scrubbed context. With two sub-tables ``unscrubbed_outcome`` fails in this
+testbench (355 times on seed 1, in both its forms), for the reasons given in
+Policer scrubbing, so ``make test-formal-sva`` fails. Every other assertion
+of the harness passes, ``result_serial`` among them.
 
 Faults caught
 -------------
 
-Three faults were run once on copies of the pipe outside the repository. With
+Three faults were run once on copies of the one-table pipe outside the
+repository, and have not been run again on the two-choice pipe. With
 the forced scrub slot removed, ``prove`` fails on ``scrub_forced``. With the
 view taking the valid bit from the RAM instead of the older op, ``prove``
-fails on ``one_way_per_flow``. With the TAT bypass removed, the simulator
+fails on ``one_way_per_flow`` (now ``one_way_per_set``). With the TAT bypass
+removed, the simulator
 (seed 1) fails ``result_serial``, ``table_serial``, ``pairs_serial`` and
 ``unscrubbed_outcome``.
 
@@ -539,8 +552,8 @@ step 19.
 What is not proved
 ------------------
 
-* Property 3 on the pipe harness, and beyond 2^38 ns after a sweep (see
-  Policer scrubbing). The local form (above).
+* Property 3, which does not hold with two sub-tables (see Policer
+  scrubbing). The local form (above).
 * Other sizes, classes above 3 and tags above two bits.
 * The rate, join, output and register units, which are reduced to the rules
   of the environment. ``join_empty_i`` is free, so the drain of a time step is
@@ -556,18 +569,21 @@ packet's outcome. Property 1 ties every result of the pipe to the serial
 shadow, which applies each scrub visit by its rule in issue order, so the
 property reduces to one about the metering rules alone. Applied serially,
 the rules must give every packet the same outcome with the scrub visits as
-without them. We prove that statement on ``formal/kt_pol_scrub_formal.sv``, a
-harness that holds no design.
+without them. We check that statement on ``formal/kt_pol_scrub_formal.sv``, a
+harness that holds no design. With the one-table rules it was proved. With
+the two-choice rules of Lookup it is false, and the proof fails (see
+Results).
 
 Harness
 -------
 
 Every cycle carries one op, either a packet or a scrub visit. Two shadows of
-four sets of two ways and four shared pairs take the ops by the functions of
-``formal/kt_pol_rules.svh``, which the pipe harness uses as well. The scrubbed
-shadow takes every op, and the unscrubbed shadow skips the scrub visits. A
-visit names a pair ``q`` from 0 to 7, which is way ``q mod 2`` of set
-``q / 2``, and also looks at shared pair ``q mod 16``. It carries its
+two sub-tables of two sets of two ways and four shared pairs take the ops by
+the functions of ``formal/kt_pol_rules.svh``, which the pipe harness uses as
+well. The scrubbed shadow takes every op, and the unscrubbed shadow skips the
+scrub visits. A visit names a pair ``q`` from 0 to 7, which is way ``q mod 2``
+of set ``(q / 2) mod 2`` of sub-table ``q / 4``, and also looks at shared pair
+``q mod 16``. It carries its
 ``t_ref`` and a largest tolerance. A reset stands for the sweep and empties
 both shadows. The harness keeps a floor, the time of the last op (a packet's
 ``now`` or a visit's ``t_ref``).
@@ -582,7 +598,8 @@ Input                           Rule
 ==============================  =======================================================
 ``rst_ni``                      low in the first cycle, free afterwards
 ``scrub_i``, ``visit_i``        free
-``op_i``                        class, set and tag below 4, both increments below 2^38.
+``op_i``                        class and tag below 4, both sets below 2, both
+                                increments below 2^38.
                                 Keyed, meter enables, pacer and red-drop flags and
                                 tolerances are free.
 ``tref_i``, ``op_i.rec.now``    the op's time is at or above the floor and below 2^44
@@ -606,8 +623,8 @@ The bound of 2^38 ns after a sweep keeps every TAT of both shadows below
 that wrote it, and there the 46-bit differences of the rules order times
 exactly. Without a bound the property is false, because the unscrubbed
 shadow keeps old TATs until they wrap. Past the bound we rely on an argument.
-Every pair is visited within 6.6 ms, and the engine specification limits
-waits to 2^38 ns and the advance of ``time_ns_i`` to 2^32 ns in 6.6 ms
+Every pair is visited within 9.8 ms, and the engine specification limits
+waits to 2^38 ns and the advance of ``time_ns_i`` to 2^32 ns in that time
 (Scrubbing), so the scrubbed design removes every idle context before its
 TATs leave the range that the 46-bit differences order.
 
@@ -645,8 +662,8 @@ The lemmas hold for these reasons:
   (steps 1 to 6 of Metering), so a dead context, an invalid way and a new
   context meet a packet alike.
 * A keyed packet falls back to the shared pair only when every way of its
-  set is busy at ``now``. A busy context is live, and the live contexts are
-  the same in both shadows, so both fall back or neither does.
+  two sets is busy at ``now``. A busy context is live, and the live contexts
+  are the same in both shadows, so both fall back or neither does.
 * After a packet the floor is its ``now``, so every context it leaves with
   TATs at or below ``now`` is dead, wherever each shadow placed its own.
 
@@ -696,8 +713,9 @@ under a minute.
 Results
 -------
 
-Run times are wall times of ``make formal-scrub`` with two jobs on the
-development machine, shared with other jobs.
+Run times are wall times of the job's tasks with one job on the
+development machine, shared with other jobs. The step tasks that fail are
+the reason the whole statement is not proved.
 
 .. list-table::
    :header-rows: 1
@@ -711,19 +729,47 @@ development machine, shared with other jobs.
      - smtbmc, Bitwuzla
      - BMC, 4
      - pass
-     - 13 s
-   * - ``step_*`` (15 tasks)
+     - 40 s
+   * - ``step_choice``
+     - smtbmc, Bitwuzla
+     - one op from a free state
+     - fail
+     - 4 s
+   * - ``step_set0`` to 3
+     - smtbmc, Bitwuzla
+     - one op from a free state
+     - fail, each
+     - under 10 s each
+   * - the other 10 ``step_*``
      - smtbmc, Bitwuzla
      - one op from a free state
      - pass, each
-     - up to 34 s each
+     - up to 76 s each
    * - ``reach_*``
      - smtbmc, Bitwuzla
      - BMC, 8
      - all three reached
-     - 2 s each
+     - under 25 s each
 
-The whole job takes 3 minutes, much of it in the front end of its 19 tasks.
+The counterexamples show the two ways in which a scrub becomes visible.
+
+* ``step_set0`` to 3. A flow's context is dead and kept in the unscrubbed
+  shadow and cleared in the scrubbed one. The flow's next packet hits the
+  dead context in the unscrubbed shadow and is inserted into its other
+  candidate set in the scrubbed one, because that set has fewer busy ways.
+  The live contexts of the two sets then differ between the shadows, and a
+  later packet that shares one of these sets can find all its ways busy in
+  one shadow and not in the other. This is the case that Scrubbing in the
+  specification states.
+* ``step_choice``. Two keys share one candidate set and the tag. A dead
+  context with the tag in sub-table 0 is kept in the unscrubbed shadow and
+  cleared in the scrubbed one, and a live context with the tag sits in
+  sub-table 1. The unscrubbed shadow takes the sub-table 0 hit and meters the
+  packet as new, and the scrubbed one meets the live context.
+
+Both go away if a tag match on an idle way counts as an idle way rather than
+a hit, with the packet inserted by the rule of Lookup into its own idle way
+when that lies in the chosen set. That rule is not the specification's.
 
 Reachability
 ------------
@@ -737,7 +783,7 @@ Task                   Case                                                    S
 ``reach_scrub``        a scrub visit clears a context                          3
 ``reach_scrub_met``    a packet meets a context cleared in the scrubbed        4
                        shadow and dead in the unscrubbed one
-``reach_shared``       a keyed packet finds its set full and uses the          4
+``reach_shared``       a keyed packet finds both its sets full and uses the    7
                        shared pair
 =====================  ======================================================  ======
 
@@ -754,7 +800,10 @@ the testbench fails if a run never clears a context, never has a packet meet
 a cleared context or never falls back to a shared pair. On seeds 1 to 3 a
 run meters 25,100 to 27,500 packets, clears 4,700 to 6,300 ways, has 4,500 to
 6,000 packets meet a cleared way and 550 to 1,610 keyed packets fall back to
-a shared pair, and its op times pass 2^43 TAT units before a reset.
+a shared pair, and its op times pass 2^43 TAT units before a reset. These
+figures are those of the one-table rules. With two sub-tables
+``outcome_equal``, ``h_live_sets`` and ``h_live_pairs`` fail on seed 1
+(1,154, 17,542 and 256 times), for the reasons given in Results.
 
 Faults caught
 -------------

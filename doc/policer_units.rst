@@ -83,10 +83,10 @@ c1     1      valid bit and tag of the twelve ways, from the RAM or from the
               op one slot older when that op writes the way, the lowest hit,
               and the shared pair
 c2     2      TATs of the hit way and the pair, from the older op's result when
-              bypassed, then ``d(TAT, now)`` and ``TAT + inc`` for both, and
-              ``d(TAT, now) > 0`` for each TAT of the twelve ways
-c3     0      tolerance compares, busy counts, set and way choice, or the
-              scrub decision
+              bypassed, then ``d(TAT, now)`` for both, and ``d(TAT, now) > 0``
+              for each TAT of the twelve ways
+c3     0      tolerance compares and ``TAT + inc``, busy counts, set and way
+              choice, or the scrub decision
 c4     1      colour, drop, delay and new TATs, shared pair written
 c5     2      way written back, result pushed to the output queue
 =====  =====  ==================================================================
@@ -98,10 +98,12 @@ One flow's TATs go round difference, compare and update in three cycles.
 
 The twelve-way search is spread over three cycles to keep it off that loop.
 The tag compare and the lowest-hit select sit behind the macro's read delay at
-c1. The zero test of ``d(TAT, now) > 0`` is taken on the operands beside the
-carry chain at c2. The busy counts of six bits, their compare and the way
-choice start from registers at c3. An inserted way starts new, so only the hit
-way and the shared pair carry TATs past c2.
+c1. At c2, ``d(TAT, now) > 0`` of each way is the sign of the difference,
+formed from two half-width compares because ``now_q`` drives 26 of them, with
+the zero test on the operands beside it. The busy counts of six bits, their
+compare and the way choice start from registers at c3. An inserted way starts
+new, so only the hit way and the shared pair carry TATs past c2, and their
+``TAT + inc`` is added at c3.
 
 The reset and time-step sweeps write the six ways of one set index in both
 sub-tables per cycle, 2,048 cycles in all. The scrubber keeps its position as a

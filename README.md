@@ -170,20 +170,20 @@ Every figure was measured on the released RTL.
 | Long-run conforming rate against the configured rate, policer and pacer, 1 Mb/s to 100 Gb/s, 64 to 9,000 bytes (model against a floating-point GCRA, 56 points) | 0.5 % | 0.0975 % worst (100 Gb/s, 64 bytes) | `make pol-rate-accuracy` |
 | The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
-| Macros | 24 of 2048x39 | 24 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +42.1 ps and +33 ps | `make synth` |
+| Macros | 36 of 2048x39 | 36 | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +13.1 ps and +11.3 ps | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, all 47 cover points hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
-| Pipeline proofs at 4 sets x 2 ways | proved | meter state against a serial shadow, one way per flow, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
-| A scrub never changes a later outcome, at 4 sets x 2 ways | proved | proved on the metering rules for any number of ops in the first 2^38 ns after a sweep (base case and an induction step split into 15 tasks), carried to the pipe by the proof against the serial shadow | `make formal` |
+| Pipeline proofs at 2 sub-tables x 2 sets x 2 ways | proved | meter state against a serial shadow, one way of a tag per set, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
+| A scrub never changes a later outcome, at 2 sub-tables x 2 sets x 2 ways | proved | fails: 5 of the 15 step tasks of the rules proof give counterexamples (see Known issues) | `make formal` |
 | Pipeline model at 2 sets x 2 ways (4 configurations) | no error | no error, 1.4 million states in all, 4 planted faults caught | `make model` |
 | Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +135.2 ps (WC, kt_pol_regs), worst hold +25.7 ps (BC, kt_pol_join) | `make pnr` |
 | Routed unit netlists equal to RTL | equal | 6 of 6 equal | `make pnr` |
 | Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
 | Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis (`make synth`) gives 90,414 um2 for the engine, of which 80,493 um2
-are the 24 table macros, and 15,922 flops.
+Synthesis (`make synth`) gives 130,922 um2 for the engine, of which
+120,739 um2 are the 36 table macros, and 16,121 flops.
 
 ## Known issues
 
@@ -221,27 +221,26 @@ Classifier, release 1.0:
 
 Policer and pacing engine, release 1.1:
 
-- The table holds 16,384 contexts. With 16,384 flows that all hold debt,
-  about a fifth find their set full and are metered together on their
-  class's shared pair, and a flow that later gets a way starts new there
-  (design review S1 and S4).
+- A scrub can change where a flow is placed next, and through that whether
+  a later flow sharing one of its candidate sets finds all twelve ways busy
+  (design review S8). The transaction model has no scrubber, so
+  `scrub_idle_flow_choice` (`make test-pol`) fails, `make test-formal-sva`
+  fails on `unscrubbed_outcome`, and the rules proof of `make formal` fails
+  in `step_choice` and `step_set0` to 3.
+- A flow that moves from its class's shared pair to a way starts new there
+  (S4). With two choices this needs all twelve ways of its two sets in debt.
 - The pace delay counts from the packet's first-beat time on `s_pkt`, and
   order of release is kept only among the packets of one flow that meet the
   same pacer (S2, S3).
 - The scrubber relies on two limits of the specification: no packet waits
   more than 2^38 ns between its first beat and its metering, and the NIC time
-  advances by at most 2^32 ns in 6.6 ms (S5). A first beat accepted in the
+  advances by at most 2^32 ns in 9.8 ms (S5). A first beat accepted in the
   cycle of a time step or the next has an outcome that the specification
   leaves open (S6).
-- The proof that a scrub never changes a later outcome is done on the
-  metering rules alone and covers the first 2^38 ns after a sweep, with the
-  sweep at time 0. That it carries over to the pipe through the proof
-  against the serial shadow, to other sweep times and to longer runs is
-  argued in the formal notes, not proved. On the pipe itself the property
-  and its local form are checked in simulation only. The induction step of
-  the rules proof is split by hand into 15 tasks, because the solver did not
-  close it whole. `make formal` takes about 15 minutes with two jobs on a
-  loaded machine, 8 of them in the proof against the serial shadow.
+- The local form of the scrub property is checked in simulation only. The
+  induction step of the rules proof is split by hand into 15 tasks, because
+  the solver did not close it whole. The proof against the serial shadow
+  takes about 10 minutes with two jobs.
 - `make pnr` lays out the engine unit by unit (66,646 cells), and
   `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
   behind `kt_top`'s netlist.
