@@ -338,8 +338,11 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        a hit, and to insert the packet by the rule of Lookup, into its own
        idle way when that lies in the chosen set. The transaction model and
        the Murphi model follow the present rule.
-     - none. Flows of one tag keep one pair of candidate sets in the pipe
-       bench, whose reference has no scrubber.
+     - ``scrub_idle_flow_choice``, which fails; ``step_choice`` and
+       ``step_set0`` to 3 of the rules proof (``make formal``) and
+       ``unscrubbed_outcome`` (``make test-formal-sva``), which fail. The
+       pipe bench keeps one pair of candidate sets per tag, because its
+       reference has no scrubber.
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

@@ -235,6 +235,11 @@ its packet is metered on a way in one case and on its class's shared pair in
 the other. Only a flow that stayed idle until a visit is moved, and only a
 packet whose two sets are both nearly full can see the difference.
 
+Keys that share one candidate set and the tag can see a scrub directly. When
+both their sets hold a way with the tag, the way in sub-table 0 is used, and
+once an idle way there is scrubbed the packet meets the way in sub-table 1
+instead, which can hold debt.
+
 A scrub visit takes a pipeline slot that no packet is waiting for, and one is
 forced after 63 packet slots without one. Every context is therefore visited
 at least once every 24,576 x 64 slots of 3 cycles (4,718,592 cycles, 9.8 ms at
