@@ -144,6 +144,15 @@ void Engine::clear_table() {
   shared_ = {};
 }
 
+void Engine::scrub_pass(uint64_t t_ref_ns) {
+  const uint64_t limit = tat_units(t_ref_ns) - (uint64_t(max_tolerance()) << kTatShift);
+  auto clear = [&](Context &context) {
+    if (context.valid && diff(context.tat_a, limit) <= 0 && diff(context.tat_b, limit) <= 0) context.valid = false;
+  };
+  for (Context &context : table_) clear(context);
+  for (Context &context : shared_) clear(context);
+}
+
 // STREAMS
 void Engine::first_beat(uint64_t time_ns) { open_ = Open{time_ns, ctrl_, epoch_, false}; }
 

@@ -209,6 +209,12 @@ class Engine {
   ApbAnswer apb_read(uint16_t addr, uint64_t cycle, bool counters_settled);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strb, uint64_t cycle);
 
+  // A whole scrub pass whose visits all saw t_ref at or after t_ref_ns:
+  // every context whose TATs are at or below t_ref minus the largest
+  // tolerance is invalid afterwards. The harness calls it only where the
+  // specification fixes that every visit took place.
+  void scrub_pass(uint64_t t_ref_ns);
+
   // Counts only the harness can see
   void add_in_stall() { ++counters_[kInStalls]; }
   void add_pvd_out() { ++counters_[kPvdOut]; }

@@ -407,6 +407,22 @@ void test_two_choice() {
   meter(engine, keyed(40, 19, t2, 100, 41), 1);
   place_is(19, 40, 41, 1, 0, "then way 0 of sub-table 1");
 
+  // A scrub pass invalidates idle ways at least the largest tolerance behind t_ref
+  Engine scrubbed;
+  set_profile(scrubbed, 0, byte_time(32768, 12), 0);
+  set_profile(scrubbed, 1, byte_time(32768, 12), 500);
+  set_class(scrubbed, 1, policer(0, false));
+  meter(scrubbed, keyed(90, 1, kT0, 100, 91), 1);   // TAT kT0 + 800
+  meter(scrubbed, keyed(90, 2, kT0, 1500, 91), 1);  // TAT kT0 + 12000
+  scrubbed.scrub_pass(kT0 + 1299);
+  expect_equal(scrubbed.way(0, 90, 0).valid, 1, "within the largest tolerance");
+  scrubbed.scrub_pass(kT0 + 1300);
+  expect_equal(scrubbed.way(0, 90, 0).valid, 0, "the largest tolerance behind t_ref");
+  expect_equal(scrubbed.way(1, 91, 0).valid, 1, "debt kept");
+  meter(scrubbed, keyed(90, 2, kT0 + 1400, 100, 91), 1);
+  const std::optional<Place> kept = scrubbed.find(keyed(90, 2, kT0, 64, 91));
+  expect_equal(kept && kept->sub_table == 1 && kept->way == 0, 1, "hit kept after a scrub of its neighbour");
+
   // A tag held in both candidate sets (keys colliding in one set and the tag) hits sub-table 0
   Engine collide;
   set_profile(collide, 0, byte_time(32768, 12), 0);

@@ -14,6 +14,8 @@ namespace {
 
 constexpr uint64_t kStepLimit = uint64_t(1) << 29;
 constexpr unsigned kSettleCycles = 8;
+// One visit a slot over every context, and room for a sweep of 2,048 cycles
+constexpr uint64_t kQuietPass = uint64_t(kp::kContexts) * 3 + 4096;
 
 unsigned kept_lanes(uint32_t keep) {
   unsigned lanes = 0;
@@ -203,6 +205,8 @@ void Env::release_reset() {
   maybe_ = {};
   count_history_.clear();
   model_.reset();
+  quiet_since_ = cycle_;
+  quiet_time_ = time_ns_;
 }
 
 void Env::reset(unsigned low_cycles) {
@@ -642,8 +646,22 @@ void Env::sample() {
   }
 
   // APB
+  const bool engine_write = engine_apb_->state == ApbPort::State::access && engine_apb_->op.write;
   apb_sample(*engine_apb_, true);
   apb_sample(*top_apb_, false);
+
+  // Scrub passes that the specification makes certain: with no packet
+  // waiting, every slot is a visit, so a quiet pass has visited every context
+  // with t_ref at or after the time it began. A profile commit could raise
+  // the largest tolerance, and a step starts a sweep, so both end the pass.
+  if (!traffic_idle() || engine_write || step_pending_) {
+    quiet_since_ = cycle_;
+    quiet_time_ = time_ns_;
+  } else if (cycle_ >= quiet_since_ + kQuietPass) {
+    model_.scrub_pass(quiet_time_);
+    quiet_since_ = cycle_;
+    quiet_time_ = time_ns_;
+  }
 
   // Input stalls after the sweep
   if (init_seen_) {

@@ -257,6 +257,10 @@ class Env : public harness::Log {
   std::vector<uint64_t> pvd_cycles_;
   bool keep_log_ = true;
   uint64_t last_activity_ = 0;
+  // The engine idle since quiet_since_, with no engine write or time step,
+  // so the scrubber took every slot; time then was quiet_time_
+  uint64_t quiet_since_ = 0;
+  uint64_t quiet_time_ = 0;
 
   // counter bounds for reads in traffic: events surely counted and maybe
   // counted, one entry a cycle for the last six cycles

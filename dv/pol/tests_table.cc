@@ -235,11 +235,12 @@ KP_TEST(table, twelve_ways_debt) {
 
 // Scrubbing and the choice of sub-table. Flow F sits idle in set 1001 of
 // sub-table 1 while set 1000 of sub-table 0, its other set, and set 1001 each
-// hold five indebted flows. Serially F hits its idle way again and set 1000
-// keeps a free way for flow H, whose other set is full. If a scrub visit has
-// invalidated F's way, F is a miss, the tie sends it to set 1000, and H finds
-// both its sets full. The specification says scrubbing never changes a flag,
-// so H must not be shared.
+// hold five indebted flows. Two quiet scrub passes invalidate F's way, so F's
+// next packet is a miss, the tie sends it to set 1000, and flow H, whose other
+// set is full, finds both its sets full. Serially, without the scrub, F would
+// hit its idle way and H would take the last way of set 1000. The
+// specification allows this change of a later flag, and the model applies the
+// passes.
 KP_TEST(table, scrub_idle_flow_choice) {
   setup(env, false);
   env.set_profile(0, kOneMegabit, 0);  // 1,500 bytes hold 12 ms of debt
@@ -274,7 +275,9 @@ KP_TEST(table, scrub_idle_flow_choice) {
   send(late, 1, 100);
   env.drain();
   const std::vector<Extended> &log = env.pvd_log();
-  env.expect(!log.empty() && !log.back().shared, "flow H went to the shared pair after F's way was scrubbed");
+  env.expect(!log.empty() && log.back().shared, "flow H took a way after F's way was scrubbed");
+  const std::optional<Place> after = place_of(env, idle_flow);
+  env.expect(after && after->sub_table == 0, "model: F not moved to sub-table 0");
   finish_checks(env);
 }
 
