@@ -206,7 +206,7 @@ void Env::release_reset() {
   count_history_.clear();
   model_.reset();
   quiet_since_ = cycle_;
-  quiet_time_ = time_ns_;
+  quiet_marks_.clear();
 }
 
 void Env::reset(unsigned low_cycles) {
@@ -656,11 +656,13 @@ void Env::sample() {
   // the largest tolerance, and a step starts a sweep, so both end the pass.
   if (!traffic_idle() || engine_write || step_pending_) {
     quiet_since_ = cycle_;
-    quiet_time_ = time_ns_;
-  } else if (cycle_ >= quiet_since_ + kQuietPass) {
-    model_.scrub_pass(quiet_time_);
-    quiet_since_ = cycle_;
-    quiet_time_ = time_ns_;
+    quiet_marks_.clear();
+  } else {
+    if ((cycle_ - quiet_since_) % 1024 == 0) quiet_marks_.push_back({cycle_, time_ns_});
+    if (!quiet_marks_.empty() && cycle_ >= quiet_marks_.front().first + kQuietPass) {
+      model_.scrub_pass(quiet_marks_.front().second);
+      quiet_marks_.pop_front();
+    }
   }
 
   // Input stalls after the sweep
