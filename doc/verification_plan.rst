@@ -601,10 +601,11 @@ harness still checks every packet against the reference model as well.
        flow's TATs across classes, and the class entry and profile of the
        verdict's acceptance.
    * - ``spec_hit_over_invalid_way``, ``spec_idle_needs_both_tats``,
-       ``spec_shared_pair_common``, ``spec_tag_collision``
+       ``spec_shared_pair_common``, ``spec_tag_collision``,
+       ``spec_tag_in_both_sets``
      - The lookup order with a hit in sub-table 1, idle ways, shared pairs per
-       class, and keys that collide on both candidate sets and the tag or on
-       one set and the tag.
+       class, keys that collide on both candidate sets and the tag or on one
+       set and the tag, and a tag held in both candidate sets.
    * - ``spec_calculator_agrees_with_model``
      - Random traffic on crowded candidate sets metered by the calculator and
        by the reference model, compared packet by packet without the RTL.

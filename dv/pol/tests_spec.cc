@@ -1402,6 +1402,40 @@ KP_TEST(spec, spec_tag_collision) {
   check.check_counters(0);
 }
 
+// LOOKUP: a tag held in both candidate sets, by two keys that collide in the
+// set of sub-table 0 and the tag, is taken from sub-table 0
+KP_TEST(spec, spec_tag_in_both_sets) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 1000000);
+  check.profile(1, kByte8us, 0);
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));  // pacer, 100 bytes 800 ns
+  check.class_entry(2, class_word(true, 1, false, 0, false, false)); // 12 ms of debt per 1,500 bytes
+  const FlowId base = plain_flow(230);
+  const kp_spec::Key a = kp_spec::key_of(ipv4_frame(base, 100), 0, 0);
+  const int other = (a.sets[1] + 5) % 2048;
+  std::array<uint8_t, 38> change{};
+  if (!kp_spec::key_change(0x3FFFFF, uint32_t(a.sets[1] ^ other) << 11, change)) throw Abort{"no key change found"};
+  const FlowId twin = apply_change(base, change);
+  const kp_spec::Key b = kp_spec::key_of(ipv4_frame(twin, 100), 0, 0);
+  env.expect(b.sets[0] == a.sets[0] && b.sets[1] == other && b.tag == a.tag, "calculator collision off");
+
+  // The base flow goes to sub-table 1 beside a busy way in its other set.
+  // Two busy ways in the twin's set of sub-table 1 then send the twin to
+  // sub-table 0, where it holds the same tag.
+  const uint64_t t0 = start_time(env);
+  check.send(frame_of(set_flows(a.sets[0], (other + 100) % 2048, 1, 0x0B400001)[0], 1500), 2, t0);
+  check.send(frame_of(base, 100), 1, t0);
+  for (const FlowId &flow : set_flows(77, other, 4, 0x0B500001)) check.send(frame_of(flow, 1500), 2, t0);
+  for (unsigned i = 0; i < 5; ++i) check.send(frame_of(twin, 1500), 1, t0);
+  const size_t both = check.send(frame_of(base, 100), 1, t0 + 10);
+  check.check();
+  env.expect(check.serial().way(1, a.sets[1], 0).tag == a.tag && check.serial().way(0, a.sets[0], 1).tag == a.tag,
+             "calculator: the tag is not held in both sets");
+  check.expect_delay(both, false, 59990, "the base flow meets the twin's backlog in sub-table 0");
+  check.check_counters(0);
+}
+
 // TIME STEPS: STEP_BUSY and the held first beat in the cycles after a jump
 KP_TEST(spec, spec_step_timing) {
   setup(env, false);
