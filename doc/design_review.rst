@@ -338,7 +338,9 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        a hit, and to insert the packet by the rule of Lookup, into its own
        idle way when that lies in the chosen set. The transaction model and
        the Murphi model follow the present rule.
-     - none. Flows of one tag keep one pair of candidate sets in the pipe
+     - ``scrub_idle_flow_choice``, in which the harness applies to the
+       transaction model the scrub passes that the specification makes
+       certain. Flows of one tag keep one pair of candidate sets in the pipe
        bench, whose reference has no scrubber.
 
 A review of the engine's RTL against its specification, before release, and
