@@ -252,9 +252,11 @@ specification (S1 below) and changed the table. Test names are those of
        scrubber cover both sub-tables.
      - ``rotation_16384``, ``rotation_20000``, ``one_shared_set``,
        ``sub1_insert_then_hit``, ``scrub_behind_insert``,
-       ``twelve_busy_ways`` (``make test-pol-pipe``); the chained test of
-       16,384 backlogged paced flows and ``make pol-targets`` (shared
-       fraction); ``make model``; ``make formal``
+       ``twelve_busy_ways`` (``make test-pol-pipe``); behind ``kt_top``,
+       ``e10_backlogged_16k`` and ``make pol-targets`` (shared fraction),
+       ``one_set_shared_back_to_back``, ``sub_table_one_hit`` and
+       ``twelve_ways_debt``; ``spec_scrub_race_aimed`` in both sub-tables;
+       ``make model``; ``make formal``
 
 A reading of the engine's specification, written from the plan, found seven
 more cases (S1 to S7). S8 was added with the two-choice table.
