@@ -255,7 +255,8 @@ specification (S1 below) and changed the table. Test names are those of
        ``twelve_busy_ways`` (``make test-pol-pipe``); behind ``kt_top``,
        ``e10_backlogged_16k`` and ``make pol-targets`` (shared fraction),
        ``one_set_shared_back_to_back``, ``sub_table_one_hit`` and
-       ``twelve_ways_debt``; ``spec_scrub_race_aimed`` in both sub-tables;
+       ``twelve_ways_debt``; ``spec_scrub_race_aimed`` and
+       ``scrub_race_chained`` in both sub-tables;
        ``make model``; ``make formal``
 
 A reading of the engine's specification, written from the plan, found seven

@@ -541,6 +541,10 @@ Engine tests by feature
        not the other competing for a full pair of sets, a flow inserted in
        sub-table 1 and then hit, and a pair of sets whose twelve ways hold
        debt next to flows that share only one of them.
+   * - ``scrub_race_chained``
+     - Behind ``kt_top``, pairs of packets aimed at the scrubber's visit of
+       their idle way in each sub-table, the second of each pair meeting the
+       first's debt.
    * - ``scrub_idle_flow_choice``
      - A flow whose idle way was scrubbed returns while its other candidate
        set has as many busy ways, so the scrub decides whether a later flow

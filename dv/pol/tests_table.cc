@@ -281,4 +281,79 @@ KP_TEST(table, scrub_idle_flow_choice) {
   finish_checks(env);
 }
 
+// Packets aimed at the scrubber's visit of their idle way, behind kt_top, in
+// both sub-tables. A marker way is scrubbed first, and its count on SCRUB_INV
+// starts a pair of packets to an idle way one to three sets later, after a
+// delay swept over the trials. The second packet of the pair must meet the
+// debt of the first.
+KP_TEST(table, scrub_race_chained) {
+  env.set_watchdog(6000000);
+  setup(env, true);
+  env.set_profile(0, kGigabit, 0);     // 64 bytes: 512 ns
+  env.set_profile(1, kOneMegabit, 0);  // 1,500 bytes: 12 ms
+  env.set_class(1, policer(0, false));
+  env.set_class(2, policer(1, false));
+  auto scrub_count = [&] { return env.read(kRegScrubInv); };
+  size_t sent = env.pvd_log().size();
+  auto send = [&](const FlowId &flow, unsigned length) {
+    env.send(frame_of(flow, length));
+    return sent++;
+  };
+
+  // Five indebted ways in set 2040 of each sub-table steer the trial flows
+  // into the other sub-table's set
+  constexpr uint16_t kBlocked = 2040;
+  env.set_time_rate(0);
+  for (const FlowId &flow : flows_in_sets(kBlocked, 2041, 10, class_flow(2, 0))) send(flow, 1500);
+  for (const FlowId &flow : flows_in_sets(2042, kBlocked, 10, class_flow(2, 1))) send(flow, 1500);
+  send(flows_in_sets(0, kBlocked, 1, class_flow(1, 0))[0], 64);
+  env.drain();
+  env.set_time_rate(1.0);
+  env.step(600);
+  env.set_time_rate(0);
+  if (!env.wait_until([&] { return scrub_count() == 1; }, 200000, "the scrubber at set 0")) return;
+
+  // Trials ahead of the scrubber, the first half in sub-table 0
+  const unsigned trials = 64;
+  std::vector<std::vector<FlowId>> groups;
+  for (unsigned j = 0; j < trials; ++j) {
+    const unsigned sub = j < trials / 2 ? 0 : 1;
+    const uint16_t set = uint16_t(300 + 50 * (j % (trials / 2)));
+    const uint16_t group = uint16_t(set + 1 + j % 3);
+    const FlowId base = class_flow(1, 16 + j);
+    send(sub ? flows_in_sets(kBlocked, set, 1, base)[0] : flows_in_sets(set, kBlocked, 1, base)[0], 64);
+    groups.push_back(sub ? flows_in_sets(kBlocked, group, 4, base) : flows_in_sets(group, kBlocked, 4, base));
+    for (const FlowId &flow : groups.back()) send(flow, 64);
+  }
+  env.drain();
+  const std::optional<Place> first = place_of(env, groups.front()[3]);
+  const std::optional<Place> last = place_of(env, groups.back()[3]);
+  env.expect(first && first->sub_table == 0 && first->way == 3 && last && last->sub_table == 1 && last->way == 3,
+             "model: the trial ways are not in place");
+  env.set_time_rate(1.0);
+  env.step(600);
+  env.set_time_rate(0);
+
+  std::vector<size_t> seconds;
+  uint32_t count = scrub_count();
+  for (unsigned j = 0; j < trials; ++j) {
+    if (!env.wait_until([&] { return scrub_count() > count; }, 60000, "a marker way scrubbed")) break;
+    const FlowId &target = groups[j][j % 4];
+    env.step((j * 7) % 61);
+    send(target, 64);
+    env.step(j % 3);
+    seconds.push_back(send(target, 64));
+    env.step(300);
+    count = scrub_count();
+  }
+  env.drain();
+  const std::vector<Extended> &log = env.pvd_log();
+  size_t green = 0;
+  for (size_t index : seconds) green += index >= log.size() || log[index].colour != Colour::red;
+  env.expect(seconds.size() == trials, "%zu of %u trials ran", seconds.size(), trials);
+  env.expect(green == 0, "%zu second packets of a pair did not meet the first's debt", green);
+  env.note("SCRUB_INV %u after the trials", scrub_count());
+  finish_checks(env);
+}
+
 }  // namespace kp_tb
