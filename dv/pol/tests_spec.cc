@@ -1731,7 +1731,7 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
   for (unsigned p = 0; p < kProfiles; ++p) {
     uint32_t word, tol;
     do {
-      word = time_word(16384 + uint32_t(rng() % 49000), 4 + rng() % 12);
+      word = time_word(16384 + uint32_t(rng() % 49000), 12 + rng() % 6);
       tol = rng() % 3 ? uint32_t(rng() % 3000) : uint32_t(rng() % 300000);
     } while (!kp_spec::profile_ok(word, tol));
     model.apb_write(uint16_t(kRegProfT + 8 * p), word, 0xF, 0);
@@ -1739,12 +1739,12 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
     serial.set_profile(p, word, tol);
   }
   for (unsigned c = 0; c < kClasses; ++c) {
-    const uint32_t word = uint32_t(rng()) & 0xFFF;
+    const uint32_t word = (uint32_t(rng()) & 0xFFF) | 1u << 4;  // meter A always on
     model.apb_write(uint16_t(kRegClass + 4 * c), word, 0xF, 0);
     serial.set_class(c, word);
   }
-  std::vector<FlowId> flows = set_flows(10, 20, 14);
-  for (const std::vector<FlowId> &group : {set_flows(10, 21, 8, 0x0B200001), set_flows(11, 20, 8, 0x0B300001)})
+  std::vector<FlowId> flows = set_flows(10, 20, 20);
+  for (const std::vector<FlowId> &group : {set_flows(10, 21, 10, 0x0B200001), set_flows(11, 20, 10, 0x0B300001)})
     flows.insert(flows.end(), group.begin(), group.end());
   uint64_t t = 5000000;
   unsigned shared = 0, mismatches = 0;
@@ -1765,7 +1765,7 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
     }
   }
   env.note("%u keyed packets on shared pairs", shared);
-  env.expect(shared > 100, "only %u keyed packets found their candidate sets full", shared);
+  env.expect(shared > 1000, "only %u keyed packets found their candidate sets full", shared);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
