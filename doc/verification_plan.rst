@@ -530,11 +530,12 @@ Engine tests by feature
      - 16,384 and 20,000 flows in rotation behind ``kt_top``, with the
        fraction of packets on shared pairs, and thirteen flows of one pair of
        candidate sets.
-   * - ``e10_backlogged_16k``
+   * - ``e10_backlogged_16k``, ``e10_backlogged_16k_random``
      - 16,384 backlogged paced flows behind ``kt_top`` at line rate, fewer
        than 0.1 % of their packets on shared pairs, with no input stall and
-       the 16-cycle latency. ``make pol-targets`` runs it with six rounds
-       instead of three (``target_e10_backlogged_16k``).
+       the 16-cycle latency. The flows differ in their source port, or in
+       every field of the key. ``make pol-targets`` runs both with six rounds
+       (``target_e10_backlogged_16k``, ``target_e10_backlogged_16k_random``).
    * - ``one_set_shared_back_to_back``, ``sub_table_one_hit``,
        ``twelve_ways_debt``
      - Behind ``kt_top``, back to back: flows that share one candidate set and

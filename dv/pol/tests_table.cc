@@ -48,8 +48,8 @@ std::optional<Place> place_of(Env &env, const FlowId &flow) {
 // rate. A 1 Mb/s pacer gives a 60-byte frame 480 us, and a round of 16,384
 // frames takes about 110 us, so every flow stays backlogged after its first
 // packet.
-void backlogged(Env &env, const std::string &name, unsigned rounds) {
-  constexpr unsigned kFlows = 16384;
+void backlogged(Env &env, const std::string &name, unsigned rounds, const std::vector<FlowId> &flows) {
+  const unsigned kFlows = unsigned(flows.size());
   env.set_watchdog(8000000);
   setup(env, true);
   env.set_profile(1, kOneMegabit, kLargestHorizon);
@@ -63,7 +63,7 @@ void backlogged(Env &env, const std::string &name, unsigned rounds) {
   feed(
       env,
       [&] {
-        env.send(frame_of(class_flow(1 + (sent / 4096) % 4, sent % 4096), 60));
+        env.send(frame_of(flows[sent % kFlows], 60));
         ++sent;
       },
       [&] { return sent >= total; }, 6000000, 64);
@@ -95,10 +95,37 @@ void backlogged(Env &env, const std::string &name, unsigned rounds) {
   finish_checks(env);
 }
 
+// Flows of four classes that differ in their source port, as in the other
+// rotation tests, or in every field of the key
+std::vector<FlowId> rotation_flows() {
+  std::vector<FlowId> flows;
+  for (unsigned i = 0; i < 16384; ++i) flows.push_back(class_flow(1 + i / 4096, i % 4096));
+  return flows;
+}
+
+std::vector<FlowId> random_flows(std::mt19937_64 &rng) {
+  std::vector<FlowId> flows;
+  for (unsigned i = 0; i < 16384; ++i) {
+    FlowId flow;
+    flow.source = uint32_t(rng());
+    flow.destination = uint32_t(rng());
+    flow.sport = uint16_t((1 + i % 4) << 12 | (rng() & 0xFFF));
+    flow.dport = uint16_t(rng());
+    flows.push_back(flow);
+  }
+  return flows;
+}
+
 }  // namespace
 
-KP_TEST(table, e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 3); }
-KP_TEST(targets, target_e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 6); }
+KP_TEST(table, e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 3, rotation_flows()); }
+KP_TEST(table, e10_backlogged_16k_random) {
+  backlogged(env, "e10_backlogged_16k_random", 2, random_flows(env.rng()));
+}
+KP_TEST(targets, target_e10_backlogged_16k) { backlogged(env, "e10_backlogged_16k", 6, rotation_flows()); }
+KP_TEST(targets, target_e10_backlogged_16k_random) {
+  backlogged(env, "e10_backlogged_16k_random", 6, random_flows(env.rng()));
+}
 
 // Flows that share one candidate set and not the other, back to back behind
 // kt_top. Nine flows of sets 500 and 1500 compete for those twelve ways with
