@@ -542,6 +542,9 @@ Engine tests by feature
        not the other competing for a full pair of sets, a flow inserted in
        sub-table 1 and then hit, and a pair of sets whose twelve ways hold
        debt next to flows that share only one of them.
+   * - ``sweeps_clear_sub_table_one``
+     - Paced flows placed in sub-table 1 with a backlog start new after a
+       time step and after a reset.
    * - ``scrub_race_chained``
      - Behind ``kt_top``, pairs of packets aimed at the scrubber's visit of
        their idle way in each sub-table, the second of each pair meeting the

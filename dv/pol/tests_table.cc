@@ -383,4 +383,65 @@ KP_TEST(table, scrub_race_chained) {
   finish_checks(env);
 }
 
+// The sweeps after a time step and after reset clear sub-table 1 as well:
+// paced flows placed there with a backlog start new afterwards
+KP_TEST(table, sweeps_clear_sub_table_one) {
+  // Group 0 is stepped over, group 1 is reset over
+  std::vector<FlowId> blockers[2], flows[2];
+  for (unsigned group = 0; group < 2; ++group)
+    for (unsigned k = 0; k < 8; ++k) {
+      const uint16_t set = uint16_t(100 + 50 * group + 250 * k);
+      blockers[group].push_back(flows_in_sets(set, uint16_t(set + 7), 1)[0]);
+      flows[group].push_back(flows_in_sets(set, uint16_t(2047 - set), 1)[0]);
+    }
+  std::mt19937_64 &rng = env.rng();
+  auto fill = [&](unsigned group) {
+    for (unsigned k = 0; k < flows[group].size(); ++k) {
+      env.send(frame_of(blockers[group][k], 1500), verdict_word(rng, 2));
+      for (unsigned i = 0; i < 3; ++i) env.send(frame_of(flows[group][k], 1500), verdict_word(rng, 1));
+    }
+    env.drain();
+    for (const FlowId &flow : flows[group]) {
+      const std::optional<Place> place = place_of(env, flow);
+      env.expect(place && place->sub_table == 1, "model: a paced flow is not in sub-table 1");
+    }
+  };
+  for (unsigned life = 0; life < 2; ++life) {
+    setup(env, false);
+    env.set_profile(0, kOneMegabit, 0);
+    env.set_profile(1, kGigabit, kLargestHorizon);
+    env.set_class(2, policer(0, false));
+    env.set_class(1, pacer(1));
+    env.set_time_rate(2.0);
+    if (life == 1) {
+      // The first packet of each flow after reset must not find its backlog
+      const size_t before = env.pvd_log().size();
+      fill(1);
+      const std::vector<Extended> &log = env.pvd_log();
+      for (size_t i = before + 1; i < log.size(); i += 4)
+        env.expect(log[i].delay == 0, "packet %zu after reset met a backlog of %u ns", i, log[i].delay);
+      finish_checks(env);
+      break;
+    }
+
+    // Time step backwards, then each flow once more
+    fill(0);
+    const size_t before = env.pvd_log().size();
+    env.set_time(env.time_ns() - 1000000);
+    env.step(4);
+    env.wait_until([&] { return (env.read(kRegStatus) & kStatusStepBusy) == 0; }, 20000, "the step to end");
+    for (const FlowId &flow : flows[0]) env.send(frame_of(flow, 1500), verdict_word(rng, 1));
+    env.drain();
+    const std::vector<Extended> &log = env.pvd_log();
+    for (size_t i = before; i < log.size(); ++i)
+      env.expect(log[i].delay == 0, "packet %zu after the step met a backlog of %u ns", i, log[i].delay);
+    env.expect(log.size() == before + flows[0].size(), "%zu packets after the step", log.size() - before);
+
+    // Group 1 in sub-table 1 with a backlog, then reset
+    fill(1);
+    finish_checks(env);
+    env.reset(6);
+  }
+}
+
 }  // namespace kp_tb
