@@ -485,6 +485,15 @@ in traffic must lie within the events of the last five cycles, one cycle
 looser than the specification's four, which ``spec_counter_latency`` checks
 exactly. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
+
+The model has no scrubber, because the cycle of a visit is not fixed at the
+ports. A scrub can still move a returning idle flow to its other candidate
+set, and so a later shared flag (S8 of the design review). Where the
+specification makes visits certain, after a whole pass of 24,576 slots with
+no packet, no engine write and no time step, the harness has the model
+invalidate every context that was due at the start of the pass. Random tests
+keep flows that share only one candidate set below the point where both of
+their sets fill, because a scrub in traffic is not predicted.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
 
