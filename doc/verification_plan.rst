@@ -491,9 +491,11 @@ ports. A scrub can still move a returning idle flow to its other candidate
 set, and so a later shared flag (S8 of the design review). Where the
 specification makes visits certain, after a whole pass of 24,576 slots with
 no packet, no engine write and no time step, the harness has the model
-invalidate every context that was due at the start of the pass. Random tests
-keep flows that share only one candidate set below the point where both of
-their sets fill, because a scrub in traffic is not predicted.
+invalidate every context that was due at the start of the pass. A scrub in
+traffic is not predicted. Random tests that crowd a pair of candidate sets
+meet it only through the few random flows that share one of those sets, so a
+shared flag that differs from the model after such a flow went idle points to
+this rule first.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
 
