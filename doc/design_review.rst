@@ -252,9 +252,12 @@ specification (S1 below) and changed the table. Test names are those of
        scrubber cover both sub-tables.
      - ``rotation_16384``, ``rotation_20000``, ``one_shared_set``,
        ``sub1_insert_then_hit``, ``scrub_behind_insert``,
-       ``twelve_busy_ways`` (``make test-pol-pipe``); the chained test of
-       16,384 backlogged paced flows and ``make pol-targets`` (shared
-       fraction); ``make model``; ``make formal``
+       ``twelve_busy_ways`` (``make test-pol-pipe``); behind ``kt_top``,
+       ``e10_backlogged_16k`` and ``make pol-targets`` (shared fraction),
+       ``one_set_shared_back_to_back``, ``sub_table_one_hit`` and
+       ``twelve_ways_debt``; ``spec_scrub_race_aimed`` and
+       ``scrub_race_chained`` in both sub-tables;
+       ``make model``; ``make formal``
 
 A reading of the engine's specification, written from the plan, found seven
 more cases (S1 to S7). S8 was added with the two-choice table.
@@ -338,11 +341,12 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        a hit, and to insert the packet by the rule of Lookup, into its own
        idle way when that lies in the chosen set. The transaction model and
        the Murphi model follow the present rule.
-     - ``scrub_idle_flow_choice``, which fails; ``step_choice`` and
-       ``step_set0`` to 3 of the rules proof (``make formal``) and
-       ``unscrubbed_outcome`` (``make test-formal-sva``), which fail. The
-       pipe bench keeps one pair of candidate sets per tag, because its
-       reference has no scrubber.
+     - ``scrub_idle_flow_choice``, in which the harness applies to the
+       transaction model the scrub passes that the specification makes
+       certain; ``step_choice`` and ``step_set0`` to 3 of the rules proof
+       (``make formal``) and ``unscrubbed_outcome``
+       (``make test-formal-sva``), which fail. The pipe bench keeps one pair
+       of candidate sets per tag, because its reference has no scrubber.
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

@@ -485,6 +485,17 @@ in traffic must lie within the events of the last five cycles, one cycle
 looser than the specification's four, which ``spec_counter_latency`` checks
 exactly. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
+
+The model has no scrubber, because the cycle of a visit is not fixed at the
+ports. A scrub can still move a returning idle flow to its other candidate
+set, and so a later shared flag (S8 of the design review). Where the
+specification makes visits certain, after a whole pass of 24,576 slots with
+no packet, no engine write and no time step, the harness has the model
+invalidate every context that was due at the start of the pass. A scrub in
+traffic is not predicted. Random tests that crowd a pair of candidate sets
+meet it only through the few random flows that share one of those sets, so a
+shared flag that differs from the model after such a flow went idle points to
+this rule first.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
 
@@ -530,17 +541,25 @@ Engine tests by feature
      - 16,384 and 20,000 flows in rotation behind ``kt_top``, with the
        fraction of packets on shared pairs, and thirteen flows of one pair of
        candidate sets.
-   * - ``e10_backlogged_16k``
+   * - ``e10_backlogged_16k``, ``e10_backlogged_16k_random``
      - 16,384 backlogged paced flows behind ``kt_top`` at line rate, fewer
        than 0.1 % of their packets on shared pairs, with no input stall and
-       the 16-cycle latency. ``make pol-targets`` runs it with six rounds
-       instead of three (``target_e10_backlogged_16k``).
+       the 16-cycle latency. The flows differ in their source port, or in
+       every field of the key. ``make pol-targets`` runs both with six rounds
+       (``target_e10_backlogged_16k``, ``target_e10_backlogged_16k_random``).
    * - ``one_set_shared_back_to_back``, ``sub_table_one_hit``,
        ``twelve_ways_debt``
      - Behind ``kt_top``, back to back: flows that share one candidate set and
        not the other competing for a full pair of sets, a flow inserted in
        sub-table 1 and then hit, and a pair of sets whose twelve ways hold
        debt next to flows that share only one of them.
+   * - ``sweeps_clear_sub_table_one``
+     - Paced flows placed in sub-table 1 with a backlog start new after a
+       time step and after a reset.
+   * - ``scrub_race_chained``
+     - Behind ``kt_top``, pairs of packets aimed at the scrubber's visit of
+       their idle way in each sub-table, the second of each pair meeting the
+       first's debt.
    * - ``scrub_idle_flow_choice``
      - A flow whose idle way was scrubbed returns while its other candidate
        set has as many busy ways, so the scrub decides whether a later flow
@@ -601,10 +620,11 @@ harness still checks every packet against the reference model as well.
        flow's TATs across classes, and the class entry and profile of the
        verdict's acceptance.
    * - ``spec_hit_over_invalid_way``, ``spec_idle_needs_both_tats``,
-       ``spec_shared_pair_common``, ``spec_tag_collision``
+       ``spec_shared_pair_common``, ``spec_tag_collision``,
+       ``spec_tag_in_both_sets``
      - The lookup order with a hit in sub-table 1, idle ways, shared pairs per
-       class, and keys that collide on both candidate sets and the tag or on
-       one set and the tag.
+       class, keys that collide on both candidate sets and the tag or on one
+       set and the tag, and a tag held in both candidate sets.
    * - ``spec_calculator_agrees_with_model``
      - Random traffic on crowded candidate sets metered by the calculator and
        by the reference model, compared packet by packet without the RTL.

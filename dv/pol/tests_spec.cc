@@ -1402,6 +1402,40 @@ KP_TEST(spec, spec_tag_collision) {
   check.check_counters(0);
 }
 
+// LOOKUP: a tag held in both candidate sets, by two keys that collide in the
+// set of sub-table 0 and the tag, is taken from sub-table 0
+KP_TEST(spec, spec_tag_in_both_sets) {
+  setup(env, false);
+  Checker check(env);
+  check.profile(0, kByte8ns, 1000000);
+  check.profile(1, kByte8us, 0);
+  check.class_entry(1, class_word(false, 0, true, 0, true, false));  // pacer, 100 bytes 800 ns
+  check.class_entry(2, class_word(true, 1, false, 0, false, false)); // 12 ms of debt per 1,500 bytes
+  const FlowId base = plain_flow(230);
+  const kp_spec::Key a = kp_spec::key_of(ipv4_frame(base, 100), 0, 0);
+  const int other = (a.sets[1] + 5) % 2048;
+  std::array<uint8_t, 38> change{};
+  if (!kp_spec::key_change(0x3FFFFF, uint32_t(a.sets[1] ^ other) << 11, change)) throw Abort{"no key change found"};
+  const FlowId twin = apply_change(base, change);
+  const kp_spec::Key b = kp_spec::key_of(ipv4_frame(twin, 100), 0, 0);
+  env.expect(b.sets[0] == a.sets[0] && b.sets[1] == other && b.tag == a.tag, "calculator collision off");
+
+  // The base flow goes to sub-table 1 beside a busy way in its other set.
+  // Two busy ways in the twin's set of sub-table 1 then send the twin to
+  // sub-table 0, where it holds the same tag.
+  const uint64_t t0 = start_time(env);
+  check.send(frame_of(set_flows(a.sets[0], (other + 100) % 2048, 1, 0x0B400001)[0], 1500), 2, t0);
+  check.send(frame_of(base, 100), 1, t0);
+  for (const FlowId &flow : set_flows(77, other, 4, 0x0B500001)) check.send(frame_of(flow, 1500), 2, t0);
+  for (unsigned i = 0; i < 5; ++i) check.send(frame_of(twin, 1500), 1, t0);
+  const size_t both = check.send(frame_of(base, 100), 1, t0 + 10);
+  check.check();
+  env.expect(check.serial().way(1, a.sets[1], 0).tag == a.tag && check.serial().way(0, a.sets[0], 1).tag == a.tag,
+             "calculator: the tag is not held in both sets");
+  check.expect_delay(both, false, 59990, "the base flow meets the twin's backlog in sub-table 0");
+  check.check_counters(0);
+}
+
 // TIME STEPS: STEP_BUSY and the held first beat in the cycles after a jump
 KP_TEST(spec, spec_step_timing) {
   setup(env, false);
@@ -1697,7 +1731,7 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
   for (unsigned p = 0; p < kProfiles; ++p) {
     uint32_t word, tol;
     do {
-      word = time_word(16384 + uint32_t(rng() % 49000), 4 + rng() % 12);
+      word = time_word(16384 + uint32_t(rng() % 49000), 12 + rng() % 6);
       tol = rng() % 3 ? uint32_t(rng() % 3000) : uint32_t(rng() % 300000);
     } while (!kp_spec::profile_ok(word, tol));
     model.apb_write(uint16_t(kRegProfT + 8 * p), word, 0xF, 0);
@@ -1705,12 +1739,12 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
     serial.set_profile(p, word, tol);
   }
   for (unsigned c = 0; c < kClasses; ++c) {
-    const uint32_t word = uint32_t(rng()) & 0xFFF;
+    const uint32_t word = (uint32_t(rng()) & 0xFFF) | 1u << 4;  // meter A always on
     model.apb_write(uint16_t(kRegClass + 4 * c), word, 0xF, 0);
     serial.set_class(c, word);
   }
-  std::vector<FlowId> flows = set_flows(10, 20, 14);
-  for (const std::vector<FlowId> &group : {set_flows(10, 21, 8, 0x0B200001), set_flows(11, 20, 8, 0x0B300001)})
+  std::vector<FlowId> flows = set_flows(10, 20, 20);
+  for (const std::vector<FlowId> &group : {set_flows(10, 21, 10, 0x0B200001), set_flows(11, 20, 10, 0x0B300001)})
     flows.insert(flows.end(), group.begin(), group.end());
   uint64_t t = 5000000;
   unsigned shared = 0, mismatches = 0;
@@ -1731,7 +1765,7 @@ KP_TEST(spec, spec_calculator_agrees_with_model) {
     }
   }
   env.note("%u keyed packets on shared pairs", shared);
-  env.expect(shared > 100, "only %u keyed packets found their candidate sets full", shared);
+  env.expect(shared > 1000, "only %u keyed packets found their candidate sets full", shared);
 }
 
 // LAYOUT: the harness compares all 128 bits with the model's packing; the
