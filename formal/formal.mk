@@ -10,6 +10,7 @@ FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_ram_sp.sv kt_flow_scanner.sv
 FORMAL_SVA := $(FORMAL_DIR)/kt_pipe_formal_alu.sv $(FORMAL_DIR)/kt_pipe_formal.sv \
   $(FORMAL_DIR)/kt_pipe_sva.sv $(FORMAL_DIR)/tb_pipe_sva.sv
 POL_FORMAL_RTL := $(addprefix $(ROOT)/rtl/,kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv \
+  kt_pol_choose.sv \
   kt_pol_table.sv kt_pol_pipe.sv)
 POL_FORMAL_SVA := $(FORMAL_DIR)/kt_pol_pipe_formal.sv $(FORMAL_DIR)/kt_pol_pipe_sva.sv \
   $(FORMAL_DIR)/tb_pol_pipe_sva.sv

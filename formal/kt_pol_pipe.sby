@@ -23,9 +23,9 @@ serial: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
-prove: read_slang --no-synthesis-define -DKT_FORMAL --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
-serial: read_slang --no-synthesis-define -DKT_FORMAL --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
-reach: read_slang --no-synthesis-define -DKT_FORMAL -DKT_POL_NO_HELPERS -DKT_POL_REACH --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
+prove: read_slang --no-synthesis-define -DKT_FORMAL --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_choose.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
+serial: read_slang --no-synthesis-define -DKT_FORMAL --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_choose.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
+reach: read_slang --no-synthesis-define -DKT_FORMAL -DKT_POL_NO_HELPERS -DKT_POL_REACH --top kt_pol_pipe_formal kt_pkg.sv kt_pol_pkg.sv kt_ram_sp.sv kt_pol_meter.sv kt_pol_choose.sv kt_pol_table.sv kt_pol_pipe.sv kt_pol_pipe_formal.sv
 prep -top kt_pol_pipe_formal
 flatten
 prove: chformal -assert -remove c:*result_serial c:*table_serial c:*pairs_serial c:*unscrubbed_outcome c:*h_view c:*h_op1_rec c:*h_result c:*scrub_limit c:*scrubbed_idle c:*h_ghost_*
@@ -43,6 +43,7 @@ opt_clean
 ../rtl/kt_pol_pkg.sv
 ../rtl/kt_ram_sp.sv
 ../rtl/kt_pol_meter.sv
+../rtl/kt_pol_choose.sv
 ../rtl/kt_pol_table.sv
 ../rtl/kt_pol_pipe.sv
 kt_pol_rules.svh

@@ -57,7 +57,6 @@ module kt_pol_pipe
   localparam int unsigned SubW = KP_SUB_W;
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned Cands = Subs * Ways;  // ways of both candidate sets
-  localparam int unsigned CountW = $clog2(Ways + 1);
   localparam int unsigned PairW = $clog2(KP_CLASSES);
   localparam int unsigned DiffW = KP_TOL_W + KP_FRAC_W;  // a delay before the shift
   localparam int unsigned RunW = $clog2(KP_FORCE_SCRUB + 1);
@@ -505,17 +504,11 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // LOOKUP (c3)
   // ---------------------------------------------------------------------------
-  logic [Cands-1:0] busy;  // valid and not idle
-  logic [Cands-1:0] way_free;
-  logic [Cands-1:0] way_idle;
-  logic [Subs-1:0] sub_free;  // the sub-table's set has an invalid way
-  logic [Subs-1:0][WayW-1:0] free_way;
-  logic [Subs-1:0][WayW-1:0] idle_way;
-  logic [Subs-1:0][CountW-1:0] busy_count;
-  logic [WayW-1:0] hit_way;
-  logic [SubW-1:0] hit_sub;
-  logic [SubW-1:0] pick_sub;
-  logic [WayW-1:0] pick_way;
+  logic [Cands-1:0] way_idle;  // valid and not busy
+  logic [ WayW-1:0] hit_way;
+  logic [ SubW-1:0] hit_sub;
+  logic [ SubW-1:0] pick_sub;
+  logic [ WayW-1:0] pick_way;
   logic any_hit, all_busy;
   logic [Ctxs-1:0] conf_a;  // d <= tolerance
   logic [Ctxs-1:0] conf_b;
@@ -533,46 +526,23 @@ module kt_pol_pipe
     assign sum_b[c]  = tat_b_q[c] + tat_t'(op0_q.inc_b);
   end
 
-  assign busy     = view_valid_q & (above_a_q | above_b_q);
-  assign way_free = ~view_valid_q;
-  assign way_idle = view_valid_q & ~busy;
-  assign any_hit  = |view_hit_q;
-  assign all_busy = &busy;
-
-  // Busy count and lowest free and idle way of each candidate set
-  always_comb begin
-    for (int t = 0; t < Subs; t++) begin
-      busy_count[t] = '0;
-      free_way[t]   = '0;
-      idle_way[t]   = '0;
-      sub_free[t]   = 1'b0;
-      for (int w = Ways - 1; w >= 0; w--) begin
-        busy_count[t] = busy_count[t] + CountW'(busy[t*Ways+w]);
-        if (way_free[t*Ways+w]) begin
-          free_way[t] = WayW'(w);
-          sub_free[t] = 1'b1;
-        end
-        if (way_idle[t*Ways+w]) begin
-          idle_way[t] = WayW'(w);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    hit_way = '0;
-    hit_sub = '0;
-    for (int c = 0; c < Cands; c++) begin
-      if (view_hit_q[c]) begin
-        hit_way = WayW'(c % Ways);
-        hit_sub = SubW'(c / Ways);
-      end
-    end
-  end
-
-  // Fewer busy ways wins, sub-table 0 on a tie
-  assign pick_sub = SubW'(busy_count[1] < busy_count[0]);
-  assign pick_way = sub_free[pick_sub] ? free_way[pick_sub] : idle_way[pick_sub];
+  kt_pol_choose #(
+      .Ways(Ways)
+  ) u_choose (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .valid_i   (view_valid_q),
+    .hit_i     (view_hit_q),
+    .above_a_i (above_a_q),
+    .above_b_i (above_b_q),
+    .any_hit_o (any_hit),
+    .hit_sub_o (hit_sub),
+    .hit_way_o (hit_way),
+    .all_busy_o(all_busy),
+    .pick_sub_o(pick_sub),
+    .pick_way_o(pick_way),
+    .idle_o    (way_idle)
+  );
 
   // Chosen context for the meter
   typedef struct packed {

@@ -13,6 +13,7 @@ ${KT_ROOT}/rtl/kt_pol_join.sv
 ${KT_ROOT}/rtl/kt_pol_rate.sv
 ${KT_ROOT}/rtl/kt_pol_table.sv
 ${KT_ROOT}/rtl/kt_pol_meter.sv
+${KT_ROOT}/rtl/kt_pol_choose.sv
 ${KT_ROOT}/rtl/kt_pol_pipe.sv
 ${KT_ROOT}/rtl/kt_pol_out.sv
 ${KT_ROOT}/rtl/kt_pol_regs.sv

@@ -16,7 +16,7 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
 # Unit test that each RTL file's faults are run against
 TESTS = [
     (r"kt_pol_join", "test-pol-join"),
-    (r"kt_pol_pipe|kt_pol_meter|kt_pol_table", "test-pol-pipe"),
+    (r"kt_pol_pipe|kt_pol_meter|kt_pol_choose|kt_pol_table", "test-pol-pipe"),
     (r"kt_pol_regs", "test-pol-regs"),
     (r"kt_pol_rate", "test-pol-rate"),
     (r"kt_pol_", "test-pol"),

@@ -3,7 +3,8 @@ POL_PIPE_DIR := $(ROOT)/dv/pol_pipe
 POL_PIPE_OUT := $(BUILD)/pol_pipe
 POL_PIPE_SRCS := $(wildcard $(POL_PIPE_DIR)/*.sv $(POL_PIPE_DIR)/*.cpp) $(ROOT)/dv/common/bench_args.h \
   $(ROOT)/rtl/kt_pkg.sv $(ROOT)/rtl/kt_pol_pkg.sv $(ROOT)/rtl/kt_ram_sp.sv \
-  $(ROOT)/rtl/kt_pol_table.sv $(ROOT)/rtl/kt_pol_meter.sv $(ROOT)/rtl/kt_pol_pipe.sv
+  $(ROOT)/rtl/kt_pol_table.sv $(ROOT)/rtl/kt_pol_meter.sv $(ROOT)/rtl/kt_pol_choose.sv \
+  $(ROOT)/rtl/kt_pol_pipe.sv
 POL_PIPE_OPTS := --cc --exe --build -j 3 --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module kt_pol_pipe_tb +incdir+$(ROOT)/rtl \
   $(filter %.sv,$(POL_PIPE_SRCS)) $(POL_PIPE_DIR)/pol_pipe_tb.cpp -CFLAGS -O2
