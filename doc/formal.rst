@@ -393,8 +393,9 @@ in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
        waiting, which includes one forced scrub slot. A running pipe gives the
        scrubber a slot after at most 63 packet slots in a row.
 
-The assertions of ``kt_pol_pipe``, ``kt_pol_meter`` and ``kt_pol_table`` that
-survive ``KT_FORMAL`` are proved in both induction tasks.
+The assertions of ``kt_pol_pipe``, ``kt_pol_choose``, ``kt_pol_meter`` and
+``kt_pol_table`` that survive ``KT_FORMAL`` are proved in both induction
+tasks.
 
 Results
 -------

@@ -14,8 +14,10 @@ kt_pol_join      packet pass-through through ``kt_rx_parser`` (key, two sets, ta
                  first-beat hold
 kt_pol_rate      verdict acceptance, class-map and profile snapshot, L x T on
                  one 16x16 multiplier
-kt_pol_pipe      issue on the 3-cycle grid, lookup and set choice, bypass,
-                 metering, shared pairs, scrubber, reset sweep, time steps
+kt_pol_pipe      issue on the 3-cycle grid, lookup, bypass, metering, shared
+                 pairs, scrubber, reset sweep, time steps, with
+                 ``kt_pol_choose`` (hit, busy counts, set and way choice at c3)
+                 and ``kt_pol_meter`` (colour, drop, delay and new TATs at c4)
 kt_pol_table     2 sub-tables of 2,048 sets x 6 ways on 36 macros of 2,048 x 39
                  through ``kt_ram_sp``, one macro per column of a way
 kt_pol_out       extended-verdict queue with issue credits

@@ -223,10 +223,10 @@ Policer and pacing engine, release 1.1:
 
 - A scrub can change where a flow is placed next, and through that whether
   a later flow sharing one of its candidate sets finds all twelve ways busy
-  (design review S8). The transaction model has no scrubber, so
-  `scrub_idle_flow_choice` (`make test-pol`) fails, `make test-formal-sva`
-  fails on `unscrubbed_outcome`, and the rules proof of `make formal` fails
-  in `step_choice` and `step_set0` to 3.
+  (design review S8). `make test-formal-sva` fails on `unscrubbed_outcome`,
+  and the rules proof of `make formal` fails in `step_choice` and
+  `step_set0` to 3. The chained harness applies to the transaction model the
+  scrub passes that the specification makes certain.
 - A flow that moves from its class's shared pair to a way starts new there
   (S4). With two choices this needs all twelve ways of its two sets in debt.
 - The pace delay counts from the packet's first-beat time on `s_pkt`, and
