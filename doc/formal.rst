@@ -423,7 +423,7 @@ machine, where the policer job takes about 13 minutes.
      - smtbmc, Bitwuzla
      - k-induction, 7
      - pass, unbounded
-     - 9.7 min
+     - 10 to 13 min
    * - ``reach_*``
      - reachability
      - smtbmc, Bitwuzla
@@ -714,9 +714,10 @@ under a minute.
 Results
 -------
 
-Run times are wall times of the job's tasks with one job on the
-development machine, shared with other jobs. The step tasks that fail are
-the reason the whole statement is not proved.
+Run times are wall times of the tasks run one at a time on the development
+machine, shared with other jobs. ``make formal-scrub`` with two jobs takes 4
+minutes and fails, on the step tasks marked below, which is why the whole
+statement is not proved.
 
 .. list-table::
    :header-rows: 1
