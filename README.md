@@ -229,6 +229,12 @@ Policer and pacing engine, release 1.1:
   scrub passes that the specification makes certain.
 - A flow that moves from its class's shared pair to a way starts new there
   (S4). With two choices this needs all twelve ways of its two sets in debt.
+- `make pnr` of the two-choice `kt_pol_table` routes with no DRC and
+  positive slack, but its equivalence check ends inconclusive: it reports
+  that a macro address pin may pulse in the routed netlist where it cannot in
+  the reference. The address is a select between the read and write sets,
+  sampled at the clock edge. Only `kt_pol_pipe`, `kt_pol_join` and
+  `kt_pol_table` were laid out again for this table.
 - The pace delay counts from the packet's first-beat time on `s_pkt`, and
   order of release is kept only among the packets of one flow that meet the
   same pacer (S2, S3).
