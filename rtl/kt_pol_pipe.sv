@@ -337,10 +337,9 @@ module kt_pol_pipe
   logic [     Cands-1:0] cand_byp;
   logic [     Cands-1:0] cand_valid;
   logic [     Cands-1:0] cand_match;
-  logic [     Cands-1:0] cand_first;  // lowest hit, sub-table 0 first
   logic [     Cands-1:0] view_valid_q;
   logic [     Cands-1:0] view_match_q;
-  logic [     Cands-1:0] view_hit_q;
+  logic [     Cands-1:0] view_own_q;  // valid with the tag, at most one per set
   logic [     Cands-1:0] view_byp_q;
   tat_t [     Cands-1:0] view_ta_q;
   tat_t [     Cands-1:0] view_tb_q;
@@ -375,21 +374,11 @@ module kt_pol_pipe
     end
   end
 
-  always_comb begin
-    cand_first = '0;
-    for (int c = Cands - 1; c >= 0; c--) begin
-      if (cand_valid[c] && cand_match[c]) begin
-        cand_first    = '0;
-        cand_first[c] = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (view_load) begin
       view_valid_q <= cand_valid;
       view_match_q <= cand_match;
-      view_hit_q   <= cand_first;
+      view_own_q   <= cand_valid & cand_match;
       view_byp_q   <= cand_byp & {Cands{older_pkt}};
       for (int t = 0; t < Subs; t++) begin
         for (int w = 0; w < Ways; w++) begin
@@ -422,21 +411,21 @@ module kt_pol_pipe
   // sums are formed on the result and on the view in parallel and selected
   // after the adders, which keeps the bypass select off the carry chains.
   // TAT + inc waits for c3, beside the tolerance compares, because c2 already
-  // holds the hit select and a difference per TAT.
-  // Only the hit way and the shared pair go on as contexts, because an
-  // inserted way starts new. Every way keeps its d(TAT, now) > 0 bits for the
-  // busy count.
-  localparam int unsigned Ctxs = 2;  // hit way and shared pair
-  localparam int unsigned WaySel = 0;
-  localparam int unsigned PairSel = 1;
+  // holds the own-way select and a difference per TAT.
+  // The own way of each set and the shared pair go on as contexts, because
+  // an inserted way starts new. Whether an own way is busy, and so a hit, is
+  // known only from the d(TAT, now) > 0 bits that every way keeps for the busy
+  // count, so both own ways are carried to c3.
+  localparam int unsigned Ctxs = Subs + 1;  // own way of each set and shared pair
+  localparam int unsigned PairSel = Subs;
 
   tat_t            res_ta_q;
   tat_t            res_tb_q;
   logic            diff_load;
   logic            res_above_a;
   logic            res_above_b;
-  tat_t            hit_ta;
-  tat_t            hit_tb;
+  tat_t [Subs-1:0] own_ta;
+  tat_t [Subs-1:0] own_tb;
   logic [Ctxs-1:0] ctx_byp;
   tat_t [Ctxs-1:0] ctx_ta;
   tat_t [Ctxs-1:0] ctx_tb;
@@ -445,8 +434,8 @@ module kt_pol_pipe
   tat_t [ Ctxs-1:0] tat_b_q;
   tat_t [ Ctxs-1:0] d_a_q;
   tat_t [ Ctxs-1:0] d_b_q;
-  logic [ Ctxs-1:0] ctx_above_a_q;
-  logic [ Ctxs-1:0] ctx_above_b_q;
+  logic             pair_above_a_q;
+  logic             pair_above_b_q;
   logic [Cands-1:0] above_a_q;  // d(TAT, now) > 0 of each way
   logic [Cands-1:0] above_b_q;
 
@@ -472,28 +461,32 @@ module kt_pol_pipe
   assign res_above_b = later(res_tb_q, now_q);
 
   always_comb begin
-    hit_ta = '0;
-    hit_tb = '0;
-    for (int c = 0; c < Cands; c++) begin
-      hit_ta = hit_ta | (view_ta_q[c] & {KP_TAT_W{view_hit_q[c]}});
-      hit_tb = hit_tb | (view_tb_q[c] & {KP_TAT_W{view_hit_q[c]}});
+    for (int t = 0; t < Subs; t++) begin
+      own_ta[t]  = '0;
+      own_tb[t]  = '0;
+      ctx_byp[t] = |(view_own_q[t*Ways+:Ways] & view_byp_q[t*Ways+:Ways]);
+      for (int w = 0; w < Ways; w++) begin
+        own_ta[t] = own_ta[t] | (view_ta_q[t*Ways+w] & {KP_TAT_W{view_own_q[t*Ways+w]}});
+        own_tb[t] = own_tb[t] | (view_tb_q[t*Ways+w] & {KP_TAT_W{view_own_q[t*Ways+w]}});
+      end
+      ctx_ta[t] = own_ta[t];
+      ctx_tb[t] = own_tb[t];
     end
+    ctx_byp[PairSel] = pair_byp_q;
+    ctx_ta[PairSel]  = pair_ta_q;
+    ctx_tb[PairSel]  = pair_tb_q;
   end
-
-  assign ctx_byp = {pair_byp_q, |(view_hit_q & view_byp_q)};
-  assign ctx_ta  = {pair_ta_q, hit_ta};
-  assign ctx_tb  = {pair_tb_q, hit_tb};
 
   always_ff @(posedge clk_i) begin
     if (diff_load) begin
       for (int c = 0; c < Ctxs; c++) begin
-        tat_a_q[c]       <= ctx_byp[c] ? res_ta_q : ctx_ta[c];
-        tat_b_q[c]       <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
-        d_a_q[c]         <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
-        d_b_q[c]         <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
-        ctx_above_a_q[c] <= ctx_byp[c] ? res_above_a : later(ctx_ta[c], now_q);
-        ctx_above_b_q[c] <= ctx_byp[c] ? res_above_b : later(ctx_tb[c], now_q);
+        tat_a_q[c] <= ctx_byp[c] ? res_ta_q : ctx_ta[c];
+        tat_b_q[c] <= ctx_byp[c] ? res_tb_q : ctx_tb[c];
+        d_a_q[c]   <= ctx_byp[c] ? res_d_a : ctx_ta[c] - now_q;
+        d_b_q[c]   <= ctx_byp[c] ? res_d_b : ctx_tb[c] - now_q;
       end
+      pair_above_a_q <= pair_byp_q ? res_above_a : later(pair_ta_q, now_q);
+      pair_above_b_q <= pair_byp_q ? res_above_b : later(pair_tb_q, now_q);
       for (int c = 0; c < Cands; c++) begin
         above_a_q[c] <= view_byp_q[c] ? res_above_a : later(view_ta_q[c], now_q);
         above_b_q[c] <= view_byp_q[c] ? res_above_b : later(view_tb_q[c], now_q);
@@ -504,7 +497,10 @@ module kt_pol_pipe
   // ---------------------------------------------------------------------------
   // LOOKUP (c3)
   // ---------------------------------------------------------------------------
+  logic             look_live_q;  // a table op is at c3
   logic [Cands-1:0] way_idle;  // valid and not busy
+  logic [ Ctxs-1:0] ctx_above_a;
+  logic [ Ctxs-1:0] ctx_above_b;
   logic [ WayW-1:0] hit_way;
   logic [ SubW-1:0] hit_sub;
   logic [ SubW-1:0] pick_sub;
@@ -531,8 +527,9 @@ module kt_pol_pipe
   ) u_choose (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
+    .check_i   (look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed),
     .valid_i   (view_valid_q),
-    .hit_i     (view_hit_q),
+    .own_i     (view_own_q),
     .above_a_i (above_a_q),
     .above_b_i (above_b_q),
     .any_hit_o (any_hit),
@@ -543,6 +540,15 @@ module kt_pol_pipe
     .pick_way_o(pick_way),
     .idle_o    (way_idle)
   );
+
+  always_comb begin
+    for (int t = 0; t < Subs; t++) begin
+      ctx_above_a[t] = |(view_own_q[t*Ways+:Ways] & above_a_q[t*Ways+:Ways]);
+      ctx_above_b[t] = |(view_own_q[t*Ways+:Ways] & above_b_q[t*Ways+:Ways]);
+    end
+    ctx_above_a[PairSel] = pair_above_a_q;
+    ctx_above_b[PairSel] = pair_above_b_q;
+  end
 
   // Chosen context for the meter
   typedef struct packed {
@@ -582,7 +588,7 @@ module kt_pol_pipe
     scrub_pair = 1'b0;
     if (op0_q.kind == KIND_SCRUB) begin
       scrub_way  = |(visit & way_idle);
-      scrub_pair = pair_valid_q && !ctx_above_a_q[PairSel] && !ctx_above_b_q[PairSel];
+      scrub_pair = pair_valid_q && !pair_above_a_q && !pair_above_b_q;
     end else if (look_pkt) begin
       if (!op0_q.keyed || (!any_hit && all_busy)) begin
         use_pair = 1'b1;
@@ -598,7 +604,7 @@ module kt_pol_pipe
     end
   end
 
-  assign sel = use_pair ? Ctxs'(1) << PairSel : Ctxs'(1) << WaySel;
+  assign sel = use_pair ? Ctxs'(1) << PairSel : Ctxs'(1) << hit_sub;
 
   always_comb begin
     mtr_a_d      = '0;
@@ -607,12 +613,12 @@ module kt_pol_pipe
     mtr_b_d.conf = 1'b1;
     for (int c = 0; c < Ctxs; c++) begin
       if (!fresh && sel[c]) begin
-        mtr_a_d.above = ctx_above_a_q[c];
+        mtr_a_d.above = ctx_above_a[c];
         mtr_a_d.conf  = conf_a[c];
         mtr_a_d.tat   = tat_a_q[c];
         mtr_a_d.sum   = sum_a[c];
         mtr_a_d.delay = d_a_q[c][DiffW-1:KP_FRAC_W];
-        mtr_b_d.above = ctx_above_b_q[c];
+        mtr_b_d.above = ctx_above_b[c];
         mtr_b_d.conf  = conf_b[c];
         mtr_b_d.tat   = tat_b_q[c];
         mtr_b_d.sum   = sum_b[c];
@@ -812,7 +818,6 @@ module kt_pol_pipe
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   logic [OutW-1:0] owed_q;
-  logic            look_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -835,8 +840,8 @@ module kt_pol_pipe
   `KT_ASSERT_ALWAYS(no_wb_in_sweep, !wb_we_q || state_q != ST_SWEEP)
   `KT_ASSERT_ALWAYS(no_table_write_phase0, !tbl_wr_o || phase_q != 2'd0 || state_q == ST_SWEEP)
   `KT_ASSERT_ALWAYS(push_phase, !push_q || phase_q == 2'd2)
-  // Keys that share one candidate set and the tag can hit in both sets, so
-  // the rule holds per set
+  // Keys that share one candidate set and the tag can hold a way in both
+  // sets, so the rule holds per set
   logic [Subs-1:0][Ways-1:0] set_hits;
 
   assign set_hits = view_valid_q & view_match_q;
@@ -846,14 +851,13 @@ module kt_pol_pipe
                       !(look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed)
                                        || (set_hits[t] & (set_hits[t] - 1'b1)) == '0)
   end
-  `KT_ASSERT_ALWAYS(hit_one_hot, !look_live_q || (view_hit_q & (view_hit_q - 1'b1)) == '0)
   `KT_ASSERT_ALWAYS(scrub_only_in_run, !scrub_issue || running)
   `KT_ASSERT_KNOWN(ctrl_known, {op_ready_o, out_reserve_o, out_push_o, tbl_rd_o, tbl_wr_o,
                                 hold_first_o, hold_rate_o, init_done_o, step_busy_o})
   `KT_ASSERT(result_known, out_push_o |-> !$isunknown(out_pvd_o))
 
   `KT_COVER(hit_bypassed,
-            look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed && |(view_hit_q & view_byp_q))
+            look_live_q && op0_q.kind == KIND_PKT && op0_q.keyed && |(view_own_q & view_byp_q))
   `KT_COVER(pair_bypassed, look_live_q && pair_byp_q)
   `KT_COVER(shared_on_full_set, meter_en && op1_q.keyed && op1_q.use_pair)
   `KT_COVER(scrub_clears_way, phase_q == 2'd1 && op1_q.kind == KIND_SCRUB && op1_q.wr_way)
