@@ -176,20 +176,24 @@ class Reference {
     Context* ctx = nullptr;
     bool fresh = false;
     if (p.keyed) {
-      // A hit in either candidate set, sub-table 0 first
+      // A busy way with the tag in either candidate set, sub-table 0 first
       for (unsigned t = 0; t < kSubs && !ctx; t++)
         for (auto& c : table_[t * kSets + p.set[t]])
-          if (!ctx && c.valid && c.tag == p.tag) {
+          if (!ctx && c.valid && c.tag == p.tag && !idle(c, now)) {
             ctx = &c;
             counts.hit_sub1 += t == 1;
           }
-      // A miss takes the set with fewer busy ways, sub-table 0 on a tie
+      // A miss takes the set with fewer busy ways, sub-table 0 on a tie, at
+      // its idle way with the tag, else its lowest invalid way, else its
+      // lowest idle way
       if (!ctx) {
         const unsigned busy0 = busy(table_[p.set[0]], now);
         const unsigned busy1 = busy(table_[kSets + p.set[1]], now);
         const unsigned t = busy1 < busy0 ? 1 : 0;
         counts.tie += busy0 == busy1;
         auto& set = table_[t * kSets + p.set[t]];
+        for (auto& c : set)
+          if (!ctx && c.valid && c.tag == p.tag) ctx = &c;
         for (auto& c : set)
           if (!ctx && !c.valid) ctx = &c;
         for (auto& c : set)
@@ -1022,6 +1026,73 @@ std::vector<Scenario> build_scenarios() {
                              (uint32_t)b.uniform(0, 9), (unsigned)b.uniform(1, 17000));
                   },
                   100000, nullptr});
+  // Keys that share one candidate set and the tag, in crowded sets that the
+  // scrubber visits in both sub-tables. The reference never scrubs, so any
+  // scrub that changed a later outcome or shared flag would show here.
+  list.push_back({"scrub_free_placement",
+                  [](Bench& b) {
+                    b.random_classes(200);
+                    // about 4 ns a byte, so a large frame leaves microseconds of debt
+                    for (unsigned c = 0; c < kClasses; c += 2) {
+                      b.classes[c] = policer_pair(b, 300, 5000, c % 4 == 0);
+                      b.classes[c].a = {65535, 10, 300};
+                      b.classes[c].b = {65535, 10, 5000};
+                      b.classes[c].b_pacer = c % 4 == 2;
+                    }
+                    b.ns_per_cycle = 4;
+                  },
+                  [](Bench& b) {
+                    // crowded stretches that fill the sets, and quiet ones in
+                    // which flows go idle and the scrubber walks the table
+                    const double rate = (b.cycle / 20000) % 2 ? 0.02 : 0.2;
+                    if (b.chance(rate) && b.pending() < 2)
+                      b.send_sets((unsigned)b.uniform(0, 15), true, (uint32_t)b.uniform(0, 1),
+                                  (uint32_t)b.uniform(0, 1), 0x200 + (uint32_t)b.uniform(0, 7),
+                                  (unsigned)b.uniform(40, 1500));
+                  },
+                  400000, [](Bench& b) {
+                    return b.scrub_inv > 0 && b.ref_counts.shared > 0 && b.dut_hits_sub1 > 0 &&
+                           b.dut_inserts_sub1 > 0;
+                  }});
+
+  // A flow X leaves an idle way in sub-table 0 just ahead of the scrubber,
+  // and a key Y that shares X's sub-table 1 set and tag then holds debt
+  // there. Once the scrubber has passed X's way, X sends again and meets Y's
+  // debt, whether or not its idle way was scrubbed. The reference never
+  // scrubs.
+  list.push_back({"scrub_idle_tag_twin",
+                  [](Bench& b) {
+                    for (auto& c : b.classes) {
+                      c = ClassMap{};
+                      c.a_en = true;
+                      c.red_drop = true;
+                      c.a = {1, 0, 100};  // an increment of zero, idle at once
+                    }
+                    b.classes[0].a = {65535, 10, 100};  // about 4 ns a byte
+                    b.classes[0].red_drop = false;
+                    b.ns_per_cycle = 2;
+                  },
+                  [](Bench& b) {
+                    if (b.pending() || b.in_flight()) return;
+                    const uint32_t at = b.scrub_set();
+                    if (b.mark_count == 0 && b.scrub_sub() == 0 && at + 60 < kSets) {
+                      const uint32_t busy_set = (at + 1000) % kSets;
+                      b.mark_set[0] = at + 40;
+                      b.mark_set[1] = (uint32_t)b.uniform(0, kSets - 1);
+                      b.mark_tag = b.next_tag++;
+                      b.send_sets(0, true, busy_set, (b.mark_set[1] + 7) % kSets, b.next_tag++, 1500);
+                      b.send_sets(1, true, b.mark_set[0], b.mark_set[1], b.mark_tag);
+                      b.send_sets(0, true, busy_set, b.mark_set[1], b.mark_tag, 1500);
+                      b.mark_count = 1;
+                    } else if (b.mark_count == 1 && (b.scrub_sub() == 1 || at > b.mark_set[0] + 1)) {
+                      b.send_sets(1, true, b.mark_set[0], b.mark_set[1], b.mark_tag);
+                      b.mark_count = 0;
+                    }
+                  },
+                  40000, [](Bench& b) {
+                    return b.scrub_inv > 0 && b.dut_hits_sub1 > 0 && b.ref_counts.drop_red > 0;
+                  }});
+
   return list;
 }
 
