@@ -237,13 +237,16 @@ std::optional<Place> Engine::find(const Record &record) const {
   for (unsigned sub = 0; sub < kSubTables; ++sub)
     for (unsigned w = 0; w < kWays; ++w) {
       const Context &context = way(sub, record.sets[sub], w);
-      if (context.valid && context.tag == record.tag) return Place{sub, record.sets[sub], w};
+      if (context.valid && context.tag == record.tag && !idle(context, record.now))
+        return Place{sub, record.sets[sub], w};
     }
   return std::nullopt;
 }
 
-// A tag found in both candidate sets (two keys that collide in one set and
-// the tag) is taken from sub-table 0.
+// A hit is a busy way with the tag. One found in both candidate sets (two
+// keys that collide in one set and the tag) is taken from sub-table 0. A way
+// with the tag that is idle counts as idle, because it meets the packet as
+// an empty way does.
 Context *Engine::lookup(const Record &record, bool &shared, bool &fresh) {
   shared = false;
   fresh = false;
@@ -258,9 +261,11 @@ Context *Engine::lookup(const Record &record, bool &shared, bool &fresh) {
     return nullptr;
   }
 
-  // Lowest invalid way, else lowest idle way
+  // Own idle way, else lowest invalid way, else lowest idle way
   Context *set = candidate(chosen, record);
   Context *target = nullptr;
+  for (unsigned w = 0; w < kWays && !target; ++w)
+    if (set[w].valid && set[w].tag == record.tag) target = &set[w];
   for (unsigned w = 0; w < kWays && !target; ++w)
     if (!set[w].valid) target = &set[w];
   for (unsigned w = 0; w < kWays && !target; ++w)

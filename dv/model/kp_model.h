@@ -233,7 +233,7 @@ class Engine {
   }
   // Valid ways of a set that hold debt at `now` (TAT units)
   unsigned busy_ways(unsigned sub_table, unsigned set, uint64_t now) const;
-  // The way a keyed record would hit, if any
+  // The busy way a keyed record would hit, if any
   std::optional<Place> find(const Record &record) const;
   const Context &pair(unsigned cls) const { return shared_[cls]; }
   const Profile &profile(unsigned index) const { return profiles_[index]; }

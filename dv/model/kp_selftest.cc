@@ -439,6 +439,63 @@ void test_two_choice() {
   expect_equal(twice && twice->sub_table == 0 && twice->set == 80, 1, "sub-table 0 first");
 }
 
+// S8: AN IDLE WAY WITH THE TAG IS NOT A HIT
+void test_idle_tag() {
+  section("an idle way with the tag counts as idle, and a scrub changes no outcome");
+  Engine engine;
+  set_profile(engine, 0, byte_time(32768, 12), 0);  // 100 bytes 800 ns, 1500 bytes 12 us
+  set_class(engine, 1, policer(0, false));
+  auto place_of = [&](uint16_t set, uint32_t tag, uint64_t now, uint16_t other) {
+    return engine.find(keyed(set, tag, now, 64, other));
+  };
+
+  // Flow 1 in set 40 goes idle while sets 40 and 41 fill with debt
+  meter(engine, keyed(50, 20, kT0, 1500, 41), 1);
+  meter(engine, keyed(50, 21, kT0, 1500, 41), 1);  // set 41
+  meter(engine, keyed(40, 1, kT0, 100, 41), 1);    // way 0 of set 40
+  meter(engine, keyed(40, 2, kT0, 1500, 41), 1);   // tie, set 40
+  meter(engine, keyed(40, 3, kT0, 1500, 41), 1);   // set 41
+  meter(engine, keyed(40, 4, kT0, 1500, 41), 1);   // tie, set 40
+  const uint64_t t1 = kT0 + 1000;
+  meter(engine, keyed(40, 6, t1, 1500, 41), 1);    // tie, set 40 way 3
+  expect_equal(engine.way(0, 40, 0).tag, 1, "idle way of flow 1 in set 40");
+  expect_equal(place_of(40, 1, t1, 41).has_value(), 0, "idle way is no hit");
+
+  // Set 40 has three busy ways and set 41 two, so flow 1 moves
+  const uint64_t started = engine.contexts_started();
+  const Extended moved = meter(engine, keyed(40, 1, t1 + 1, 100, 41), 1);
+  expect_equal(unsigned(moved.colour), 0, "idle flow starts new");
+  expect_equal(engine.contexts_started(), started + 1, "a context is started");
+  const std::optional<Place> now_in = place_of(40, 1, t1 + 1, 41);
+  expect_equal(now_in && now_in->sub_table == 1 && now_in->way == 2, 1, "inserted by the busy counts");
+  expect_equal(engine.way(0, 40, 0).valid && engine.way(0, 40, 0).tag == 1, 1, "idle way left beside it");
+
+  // Idle in both sets: its own idle way of the chosen set before an invalid way
+  const uint64_t t2 = t1 + 2000;
+  meter(engine, keyed(40, 1, t2, 100, 41), 1);
+  const std::optional<Place> own = place_of(40, 1, t2, 41);
+  expect_equal(own && own->sub_table == 1 && own->way == 2, 1, "own idle way taken again");
+  expect_equal(engine.way(1, 41, 3).valid, 0, "invalid way left free");
+
+  // Keys 84/85 and 86/85 share set 85 and the tag. The idle way in set 84 is
+  // no hit, so the packet meets the debt in set 85 with or without a scrub.
+  Engine twin;
+  set_profile(twin, 0, byte_time(32768, 12), 0);
+  set_class(twin, 1, policer(0, false));
+  meter(twin, keyed(84, 7, kT0, 100, 85), 1);     // set 84, idle from kT0 + 800
+  meter(twin, keyed(86, 30, kT0, 1500, 87), 1);   // set 86 busy
+  meter(twin, keyed(86, 7, kT0, 1500, 85), 1);    // set 85, 12 us of debt
+  Engine scrubbed = twin;
+  scrubbed.scrub_pass(t1);
+  expect_equal(twin.way(0, 84, 0).valid, 1, "unscrubbed idle way kept");
+  expect_equal(scrubbed.way(0, 84, 0).valid, 0, "scrub clears the idle way");
+  const Extended kept = meter(twin, keyed(84, 7, t1, 100, 85), 1);
+  const Extended cleared = meter(scrubbed, keyed(84, 7, t1, 100, 85), 1);
+  expect_equal(unsigned(kept.colour), 2, "meets the debt of set 85");
+  expect_equal(unsigned(cleared.colour), unsigned(kept.colour), "same colour after a scrub");
+  expect_equal(cleared.shared, kept.shared, "same shared flag after a scrub");
+}
+
 // E6: NOT KEYED ON A POLICED CLASS
 void test_not_keyed() {
   section("not-keyed packets on a policed class");
@@ -576,7 +633,7 @@ void test_layout() {
 
 // RANDOM TRAFFIC INVARIANTS
 void test_invariants() {
-  section("random traffic: one way per flow, TATs in range");
+  section("random traffic: one busy way per flow, one way per set, TATs in range");
   Engine engine;
   std::mt19937_64 rng(7);
   for (unsigned p = 0; p < kProfiles; ++p) set_profile(engine, p, byte_time(1000 + rng() % 60000, rng() % 22), rng() % 100000);
@@ -584,23 +641,33 @@ void test_invariants() {
   // 60 flows over sets 0 to 3 of each sub-table, each flow its own tag
   auto flow = [](unsigned f, uint64_t now, unsigned length) { return keyed(uint16_t(f % 4), f, now, length, uint16_t(f / 4 % 4)); };
   uint64_t now = kT0;
-  unsigned bad_ways = 0, bad_range = 0, shared = 0;
+  unsigned bad_ways = 0, bad_sets = 0, bad_range = 0, shared = 0, idle_twins = 0;
   for (unsigned i = 0; i < 200000; ++i) {
     now += rng() % 200;
     const unsigned f = rng() % 60;
     const Extended e = meter(engine, rng() % 16 ? flow(f, now, 60 + rng() % 9000) : unkeyed(now, 64), rng() % 16, i);
     shared += e.shared && !e.not_keyed;
-    unsigned held = 0;
-    for (unsigned sub = 0; sub < kSubTables; ++sub)
+    // Any other way with the flow's tag is idle, so it meets a packet as an empty way
+    unsigned held = 0, busy = 0;
+    for (unsigned sub = 0; sub < kSubTables; ++sub) {
+      unsigned in_set = 0;
       for (unsigned w = 0; w < kWays; ++w) {
         const Context &a = engine.way(sub, sub ? f / 4 % 4 : f % 4, w);
-        held += a.valid && a.tag == f;
+        const bool own = a.valid && a.tag == f;
+        in_set += own;
+        busy += own && (int64_t(a.tat_a - tat_units(now)) > 0 || int64_t(a.tat_b - tat_units(now)) > 0);
         const int64_t ahead = int64_t(std::max(a.tat_a, a.tat_b) - tat_units(now));
         bad_range += a.valid && ahead >= (int64_t(1) << 44);
       }
-    bad_ways += held > 1;
+      held += in_set;
+      bad_sets += in_set > 1;
+    }
+    bad_ways += busy > 1;
+    idle_twins += held > 1;
   }
-  expect_equal(bad_ways, 0, "flows holding two ways of their candidate sets");
+  expect_equal(bad_ways, 0, "flows holding two busy ways of their candidate sets");
+  expect_equal(bad_sets, 0, "flows holding two ways of one set");
+  expect_equal(idle_twins > 0, 1, "flows holding an idle way beside their way");
   expect_equal(bad_range, 0, "TATs 2^38 ns or more ahead of now");
   expect_equal(shared > 0, 1, "some keyed packets found their candidate sets full");
 }
@@ -617,6 +684,7 @@ int main() {
   test_red_through_pacer();
   test_shared_pair();
   test_two_choice();
+  test_idle_tag();
   test_not_keyed();
   test_unmetered_then_pacer();
   test_records();
