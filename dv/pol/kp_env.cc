@@ -15,7 +15,6 @@ namespace {
 constexpr uint64_t kStepLimit = uint64_t(1) << 29;
 constexpr unsigned kSettleCycles = 8;
 // One visit a slot over every context, and room for a sweep of 2,048 cycles
-constexpr uint64_t kQuietPass = uint64_t(kp::kContexts) * 3 + 4096;
 
 unsigned kept_lanes(uint32_t keep) {
   unsigned lanes = 0;
@@ -205,8 +204,6 @@ void Env::release_reset() {
   maybe_ = {};
   count_history_.clear();
   model_.reset();
-  quiet_since_ = cycle_;
-  quiet_marks_.clear();
 }
 
 void Env::reset(unsigned low_cycles) {
@@ -646,24 +643,8 @@ void Env::sample() {
   }
 
   // APB
-  const bool engine_write = engine_apb_->state == ApbPort::State::access && engine_apb_->op.write;
   apb_sample(*engine_apb_, true);
   apb_sample(*top_apb_, false);
-
-  // Scrub passes that the specification makes certain: with no packet
-  // waiting, every slot is a visit, so a quiet pass has visited every context
-  // with t_ref at or after the time it began. A profile commit could raise
-  // the largest tolerance, and a step starts a sweep, so both end the pass.
-  if (!traffic_idle() || engine_write || step_pending_) {
-    quiet_since_ = cycle_;
-    quiet_marks_.clear();
-  } else {
-    if ((cycle_ - quiet_since_) % 1024 == 0) quiet_marks_.push_back({cycle_, time_ns_});
-    if (!quiet_marks_.empty() && cycle_ >= quiet_marks_.front().first + kQuietPass) {
-      model_.scrub_pass(quiet_marks_.front().second);
-      quiet_marks_.pop_front();
-    }
-  }
 
   // Input stalls after the sweep
   if (init_seen_) {

@@ -257,11 +257,6 @@ class Env : public harness::Log {
   std::vector<uint64_t> pvd_cycles_;
   bool keep_log_ = true;
   uint64_t last_activity_ = 0;
-  // The engine idle since quiet_since_, with no engine write or time step,
-  // so the scrubber took every slot. Marks hold the time every 1,024 quiet
-  // cycles.
-  uint64_t quiet_since_ = 0;
-  std::deque<std::pair<uint64_t, uint64_t>> quiet_marks_;
 
   // counter bounds for reads in traffic: events surely counted and maybe
   // counted, one entry a cycle for the last six cycles

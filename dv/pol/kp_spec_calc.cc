@@ -259,13 +259,16 @@ Outcome Serial::meter(const std::vector<uint8_t> &bytes, uint8_t port, uint64_t 
     Context *sets[2] = {&table_[size_t(key.sets[0]) * kWaysPerSet],
                         &table_[(kSetsPerTable + size_t(key.sets[1])) * kWaysPerSet]};
     auto idle = [&](const Context &way) { return diff(way.tat_a, now) <= 0 && diff(way.tat_b, now) <= 0; };
+    // A hit is a busy way with the tag, and an idle one counts as idle
     for (unsigned t = 0; t < 2 && !context; ++t)
       for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
-        if (sets[t][w].valid && sets[t][w].tag == key.tag) context = &sets[t][w];
+        if (sets[t][w].valid && sets[t][w].tag == key.tag && !idle(sets[t][w])) context = &sets[t][w];
     unsigned busy[2] = {0, 0};
     for (unsigned t = 0; t < 2; ++t)
       for (unsigned w = 0; w < kWaysPerSet; ++w) busy[t] += sets[t][w].valid && !idle(sets[t][w]);
     Context *ways = sets[busy[1] < busy[0] ? 1 : 0];
+    for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
+      if (ways[w].valid && ways[w].tag == key.tag) context = &ways[w], fresh = true;
     for (unsigned w = 0; w < kWaysPerSet && !context; ++w)
       if (!ways[w].valid) context = &ways[w], fresh = true;
     for (unsigned w = 0; w < kWaysPerSet && !context; ++w)

@@ -262,12 +262,10 @@ KP_TEST(table, twelve_ways_debt) {
 
 // Scrubbing and the choice of sub-table. Flow F sits idle in set 1001 of
 // sub-table 1 while set 1000 of sub-table 0, its other set, and set 1001 each
-// hold five indebted flows. Two quiet scrub passes invalidate F's way, so F's
-// next packet is a miss, the tie sends it to set 1000, and flow H, whose other
-// set is full, finds both its sets full. Serially, without the scrub, F would
-// hit its idle way and H would take the last way of set 1000. The
-// specification allows this change of a later flag, and the model applies the
-// passes.
+// hold five indebted flows. Two quiet scrub passes invalidate F's way. F's
+// next packet is a miss whether or not its idle way was scrubbed, the tie
+// sends it to set 1000, and flow H, whose other set is full, finds both its
+// sets full. The model never scrubs, so the scrub must change nothing.
 KP_TEST(table, scrub_idle_flow_choice) {
   setup(env, false);
   env.set_profile(0, kOneMegabit, 0);  // 1,500 bytes hold 12 ms of debt
