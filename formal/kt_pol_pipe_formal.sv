@@ -652,14 +652,33 @@ module kt_pol_pipe_formal
   logic cover_scrub_met;
 
   assign cover_hit_bypassed = dut.look_live_q && dut.op0_q.kind == 2'd1 && dut.op0_q.keyed
-                              && |(dut.view_hit_q & dut.view_byp_q);
+                              && dut.any_hit
+                              && |(dut.view_own_q & dut.view_byp_q
+                                   & (dut.hit_sub ? {{Ways{1'b1}}, {Ways{1'b0}}}
+                                                  : {{Ways{1'b0}}, {Ways{1'b1}}}));
   assign cover_shared_full = push_due && exp_pvd_q.shared && !exp_pvd_q.not_keyed;
   assign cover_scrub_way = dut.phase_q == 2'd1 && dut.op1_q.kind == 2'd2 && dut.op1_q.wr_way;
   assign cover_pace_drop = push_due && exp_pvd_q.result.cause == KP_DROP_PACE;
 
-  // A packet meets a new context where the unscrubbed shadow keeps an old one
-  assign cover_scrub_met = at_meter.pkt && metered(at_meter.op) && sh_choice.fresh
-                           && !ns_choice.fresh;
+  // A packet finds its way cleared where the unscrubbed shadow keeps it idle
+  function automatic logic own_in(cands_t cands, int unsigned t, kp_op_t op);
+    logic found;
+    found = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      found = found || (cands[t][w].valid && cands[t][w].tag == op.rec.tag);
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    cover_scrub_met = 1'b0;
+    for (int t = 0; t < Subs; t++) begin
+      cover_scrub_met = cover_scrub_met
+                        || (at_meter.pkt && metered(at_meter.op) && at_meter.op.rec.keyed
+                            && own_in(cands_of(ns_q, op_sets), t, at_meter.op)
+                            && !own_in(cands_of(sh_q, op_sets), t, at_meter.op));
+    end
+  end
 
   `KT_COVER(hit_bypassed, cover_hit_bypassed)
   `KT_COVER(shared_full, cover_shared_full)
@@ -795,21 +814,20 @@ module kt_pol_pipe_formal
     return !valid || (dut.tat_a_q[c] == e.tat_a && dut.tat_b_q[c] == e.tat_b
                       && dut.d_a_q[c] == e.tat_a - look_now && dut.d_b_q[c] == e.tat_b - look_now
                       && dut.sum_a[c] == e.tat_a + look_inc_a
-                      && dut.sum_b[c] == e.tat_b + look_inc_b
-                      && dut.ctx_above_a_q[c] == above(e.tat_a, look_now)
-                      && dut.ctx_above_b_q[c] == above(e.tat_b, look_now));
+                      && dut.sum_b[c] == e.tat_b + look_inc_b);
   endfunction
 
   always_comb begin
     kp_entry_t pair_e;
     kp_entry_t e;
-    logic      hit_found;
-    pair_e    = (32'(look_pair) < Pairs) ? shp_q[ClassW'(look_pair)] : '0;
-    hit_found = 1'b0;
-    view_ok   = dut.now_q == look_now
-                && (at_look.scrub || (dut.now_inc_a_q == at_look.op.rec.now + look_inc_a
-                                      && dut.now_inc_b_q == at_look.op.rec.now + look_inc_b))
-                && dut.pair_valid_q == pair_e.valid && ctx_ok(pair_e.valid, pair_e, 1);
+    logic      own;
+    pair_e  = (32'(look_pair) < Pairs) ? shp_q[ClassW'(look_pair)] : '0;
+    view_ok = dut.now_q == look_now
+              && (at_look.scrub || (dut.now_inc_a_q == at_look.op.rec.now + look_inc_a
+                                    && dut.now_inc_b_q == at_look.op.rec.now + look_inc_b))
+              && dut.pair_valid_q == pair_e.valid && ctx_ok(pair_e.valid, pair_e, Subs)
+              && (!pair_e.valid || (dut.pair_above_a_q == above(pair_e.tat_a, look_now)
+                                    && dut.pair_above_b_q == above(pair_e.tat_b, look_now)));
     for (int t = 0; t < Subs; t++) begin
       for (int w = 0; w < Ways; w++) begin
         e = look_cands[t][w];
@@ -818,14 +836,10 @@ module kt_pol_pipe_formal
                     && (!e.valid || (dut.above_a_q[t*Ways+w] == above(e.tat_a, look_now)
                                      && dut.above_b_q[t*Ways+w] == above(e.tat_b, look_now)));
           if (!at_look.scrub) begin
+            own     = e.valid && e.tag == at_look.op.rec.tag;
             view_ok = view_ok
                       && (!e.valid || dut.view_match_q[t*Ways+w] == (e.tag == at_look.op.rec.tag))
-                      && dut.view_hit_q[t*Ways+w] == (!hit_found && e.valid
-                                                      && e.tag == at_look.op.rec.tag);
-            if (!hit_found && e.valid && e.tag == at_look.op.rec.tag) begin
-              view_ok   = view_ok && ctx_ok(1'b1, e, 0);
-              hit_found = 1'b1;
-            end
+                      && dut.view_own_q[t*Ways+w] == own && ctx_ok(own, e, t);
           end
         end
       end

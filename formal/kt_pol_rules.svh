@@ -38,9 +38,9 @@
     return n;
   endfunction
 
-  // A hit in either set, sub-table 0 first. Else the set with fewer busy
-  // ways, sub-table 0 on a tie, at its lowest invalid way, else its lowest
-  // idle way. Else the pair.
+  // A busy way with the tag in either set, sub-table 0 first. Else the set
+  // with fewer busy ways, sub-table 0 on a tie, at its idle way with the tag,
+  // else its lowest invalid way, else its lowest idle way. Else the pair.
   function automatic choice_t choose(cands_t sets_e, kp_entry_t pair_e, kp_op_t op);
     choice_t     c;
     logic        found;
@@ -51,7 +51,8 @@
     if (op.rec.keyed) begin
       for (int s = 0; s < KP_SUBS; s++) begin
         for (int w = 0; w < Ways; w++) begin
-          if (!found && sets_e[s][w].valid && sets_e[s][w].tag == op.rec.tag) begin
+          if (!found && sets_e[s][w].valid && sets_e[s][w].tag == op.rec.tag
+              && !idle(sets_e[s][w], op.rec.now)) begin
             c.sub = KP_SUB_W'(s);
             c.way = WayW'(w);
             found = 1'b1;
@@ -61,6 +62,14 @@
       busy0 = busy_ways(sets_e[0], op.rec.now);
       busy1 = busy_ways(sets_e[1], op.rec.now);
       t     = KP_SUB_W'(busy1 < busy0);
+      for (int w = 0; w < Ways; w++) begin
+        if (!found && sets_e[t][w].valid && sets_e[t][w].tag == op.rec.tag) begin
+          c.sub   = t;
+          c.way   = WayW'(w);
+          c.fresh = 1'b1;
+          found   = 1'b1;
+        end
+      end
       for (int w = 0; w < Ways; w++) begin
         if (!found && !sets_e[t][w].valid) begin
           c.sub   = t;

@@ -447,7 +447,24 @@ module kt_pol_scrub_formal
   logic cover_shared_full;
 
   assign cover_scrub_way   = |way_cleared;
-  assign cover_scrub_met   = packet && sc_choice.fresh && !un_choice.fresh;
+  // A packet finds its way cleared where the unscrubbed shadow keeps it idle
+  function automatic logic own_in(cands_t cands, int unsigned t);
+    logic found;
+    found = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      found = found || (cands[t][w].valid && cands[t][w].tag == op_i.rec.tag);
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    cover_scrub_met = 1'b0;
+    for (int t = 0; t < Subs; t++) begin
+      cover_scrub_met = cover_scrub_met
+                        || (packet && op_i.rec.keyed && own_in(cands_of(un_q), t)
+                            && !own_in(cands_of(sc_q), t));
+    end
+  end
   assign cover_shared_full = packet && op_i.rec.keyed && sc_choice.use_pair;
 
   `KT_COVER(scrub_way, cover_scrub_way)

@@ -69,7 +69,8 @@ module tb_pol_pipe_sva;
     step_pct    = ($urandom_range(3, 0) == 0) ? 1 : 0;
     reset_pct   = ($urandom_range(7, 0) == 0) ? 1 : 0;
     advance_max = ($urandom_range(3, 0) == 0) ? 2000 : 40;
-    inc_max     = ($urandom_range(1, 0) == 0) ? 64 * 50 : 64 * 400;
+    inc_max     = ($urandom_range(3, 0) == 0) ? 64 * 4000 : (($urandom_range(1, 0) == 0) ? 64 * 50
+                                                                                     : 64 * 400);
     tol_max     = $urandom_range(200, 0);
     epoch_left  = $urandom_range(3000, 300);
   endfunction
