@@ -334,19 +334,23 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        sub-table 1 when that set has fewer busy ways. A later flow whose sets
        are the same sub-table 0 set and a full sub-table 1 set then finds a
        free way in one case and its class's shared pair in the other, so a
-       scrub can change a later packet's shared flag and metering.
+       scrub can change a later packet's shared flag and metering. Keys that
+       share a set and the tag see it at once, because an idle way with the
+       tag in sub-table 0 hid the debt of their way in sub-table 1.
      - moderate
-     - Not fixed, and the specification states it. A fix that keeps scrubs
-       invisible is to treat a tag match on an idle way as an idle way, not
-       a hit, and to insert the packet by the rule of Lookup, into its own
-       idle way when that lies in the chosen set. The transaction model and
-       the Murphi model follow the present rule.
-     - ``scrub_idle_flow_choice``, in which the harness applies to the
-       transaction model the scrub passes that the specification makes
-       certain; ``step_choice`` and ``step_set0`` to 3 of the rules proof
-       (``make formal``) and ``unscrubbed_outcome``
-       (``make test-formal-sva``), which fail. The pipe bench keeps one pair
-       of candidate sets per tag, because its reference has no scrubber.
+     - Fixed. A hit is a busy way with the tag. An idle way with the tag
+       counts as an idle way, and the packet is inserted by the rule of
+       Lookup, into its own idle way when that lies in the chosen set, so a
+       tag still holds one way per set. An idle way meets every packet as an
+       empty way does, so a scrubbed idle way changes no hit, busy count,
+       set choice or outcome. A flow holds at most one busy way of its two
+       sets, and any other way with its tag is idle.
+     - ``scrub_idle_tag_twin`` and ``scrub_free_placement``
+       (``make test-pol-pipe``, against a reference that never scrubs);
+       ``scrub_idle_flow_choice`` and the other chained scrub tests, with a
+       model that never scrubs; the idle-tag case of ``make test-kp-model``;
+       ``step_choice`` and ``step_set0`` to 3 of ``make formal-scrub``;
+       ``unscrubbed_outcome`` (``make test-formal-sva``)
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

@@ -187,21 +187,31 @@ The table has two sub-tables of 2,048 sets of 6 ways. An entry holds a valid
 bit, the tag, TAT A and TAT B. A keyed packet of a metered class looks up both
 of its candidate sets:
 
-#. A valid way with its tag in either set is a hit, and the packet uses it.
-   When both sets hold such a way, the one in sub-table 0 is used.
+A way is idle when both its TATs are at or below ``now`` (``d(TAT, now) <=
+0``), so that it remembers nothing, and busy when it is valid and not idle.
+
+#. A busy way with the packet's tag in either set is a hit, and the packet
+   uses it. When both sets hold such a way, the one in sub-table 0 is used.
 #. Otherwise the packet is inserted into the candidate set with fewer busy
-   ways, or into the set of sub-table 0 when both have as many. A way is busy
-   when it is valid and not idle, and idle when both its TATs are at or below
-   ``now`` (``d(TAT, now) <= 0``), so that it remembers nothing. The lowest
-   invalid way of the chosen set is taken, or else its lowest idle way.
+   ways, or into the set of sub-table 0 when both have as many. A valid way
+   with the tag that is idle counts as an idle way, not as a hit. In the
+   chosen set the packet takes its own idle way (the one with its tag), or
+   else the lowest invalid way, or else the lowest idle way.
 #. When all twelve ways are busy, the packet is metered on its class's shared
    pair and carries the shared flag. A flow with debt is therefore never
    evicted.
 
-An inserted way takes the packet's tag and starts new. A flow holds at most one
-way of its two sets. Keys that share a candidate set and the tag share the
-entry held in that set, so keys that collide on both sets and the tag share
-one entry, as in ``kt_top``.
+An inserted way takes the packet's tag and starts new. Because an inserted
+way starts with both TATs equal to ``now``, and ``max(TAT, now)`` of an idle
+TAT is ``now``, an idle way meets every packet exactly as an empty way does.
+Which non-busy way a packet takes therefore never changes an outcome, and an
+idle way left with the tag behind a flow that moved is harmless.
+
+A flow holds at most one busy way of its two candidate sets, and any other
+valid way with its tag is idle. A tag never holds two ways of one set,
+because the packet takes its own idle way first. Keys that share a candidate
+set and the tag share the entry held in that set, so keys that collide on
+both sets and the tag share one entry, as in ``kt_top``.
 
 The 16 shared pairs, one per class, follow the same serial rule as the table.
 
@@ -223,22 +233,11 @@ the 16 profiles, is invalidated and counted in ``SCRUB_INV``. ``t_ref`` is
 taken in the cycle the visit issues. It is the first-beat time of the oldest
 packet accepted on ``s_pkt`` that has not issued by then, or ``time_ns_i`` of
 that cycle when there is none. Every TAT of such a context is at or below
-``now`` of every later packet, so a packet that meets it is metered exactly as
-on an empty way, and no colour, drop or delay of that packet changes.
-
-Note that a scrub can change where the context's flow is placed next. Without
-the scrub the flow's next packet hits its idle way. After it the packet misses
-and is inserted by the rule of Lookup, which can choose the other candidate
-set. A later flow that shares one of these sets then finds one busy way more or
-one less there, and when that decides whether all twelve of its ways are busy,
-its packet is metered on a way in one case and on its class's shared pair in
-the other. Only a flow that stayed idle until a visit is moved, and only a
-packet whose two sets are both nearly full can see the difference.
-
-Keys that share one candidate set and the tag can see a scrub directly. When
-both their sets hold a way with the tag, the way in sub-table 0 is used, and
-once an idle way there is scrubbed the packet meets the way in sub-table 1
-instead, which can hold debt.
+``now`` of every later packet. Such a context is idle for that packet, and an
+idle way is neither a hit nor counted as busy, so every hit, busy count, set
+choice and shared flag is the same whether or not the context was scrubbed.
+A scrub therefore never changes the outcome of any packet. It can change only
+which non-busy way of the chosen set a flow takes next.
 
 A scrub visit takes a pipeline slot that no packet is waiting for, and one is
 forced after 63 packet slots without one. Every context is therefore visited
@@ -412,9 +411,9 @@ two packets of one flow back to back            the second meets the first's
                                                 result
 packets of two flows that share one or both     each meets both sets as left
 candidate sets, back to back                    by every earlier packet
-scrub visit and a packet of the same context    the packet's outcome does not
-                                                change, its flow's placement
-                                                can (Scrubbing)
+scrub visit and a packet of the same context    no outcome of this or any
+                                                later packet changes
+                                                (Scrubbing)
 time step with packets queued                   queued packets are metered
                                                 before the table is cleared
 verdict before its frame's last beat            the verdict waits on ``s_vrd``

@@ -82,13 +82,13 @@ Cycle  Phase  Step
 c0     0      a packet op with a credit, or a scrub visit, issues and reads its
               candidate sets
 c1     1      valid bit and tag of the twelve ways, from the RAM or from the
-              op one slot older when that op writes the way, the lowest hit,
-              and the shared pair
-c2     2      TATs of the hit way and the pair, from the older op's result when
-              bypassed, then ``d(TAT, now)`` for both, and ``d(TAT, now) > 0``
-              for each TAT of the twelve ways
-c3     0      tolerance compares and ``TAT + inc``, busy counts, set and way
-              choice, or the scrub decision
+              op one slot older when that op writes the way, the way with the
+              tag in each set, and the shared pair
+c2     2      TATs of the two tag ways and the pair, from the older op's result
+              when bypassed, then ``d(TAT, now)`` for all three, and
+              ``d(TAT, now) > 0`` for each TAT of the twelve ways
+c3     0      tolerance compares and ``TAT + inc``, busy counts, hit (a tag way
+              that is busy), set and way choice, or the scrub decision
 c4     1      colour, drop, delay and new TATs, shared pair written
 c5     2      way written back, result pushed to the output queue
 =====  =====  ==================================================================
@@ -99,13 +99,18 @@ op that shares only one candidate set with the older op still sees its write.
 One flow's TATs go round difference, compare and update in three cycles.
 
 The twelve-way search is spread over three cycles to keep it off that loop.
-The tag compare and the lowest-hit select sit behind the macro's read delay at
-c1. At c2, ``d(TAT, now) > 0`` of each way is the sign of the difference,
-formed from two half-width compares because ``now_q`` drives 26 of them, with
-the zero test on the operands beside it. The busy counts of six bits, their
-compare and the way choice start from registers at c3. An inserted way starts
-new, so only the hit way and the shared pair carry TATs past c2, and their
-``TAT + inc`` is added at c3.
+The tag compare sits behind the macro's read delay at c1. A tag holds at most
+one way of a set, so each set gives at most one tag way. Whether a tag way is
+busy, and so a hit, is known only from the ``d(TAT, now) > 0`` bits at the end
+of c2, so the tag ways of both sets carry their TATs and differences to c3,
+where the hit picks one of them after the compares. At c2, ``d(TAT, now) > 0``
+of each way is the sign of the difference, formed from two half-width
+compares because ``now_q`` drives 26 of them, with the zero test on the
+operands beside it. A tag way takes its busy bits from its own way's compares
+at c3 rather than from compares of its own. The busy counts of six bits, their
+compare, the hit and the way choice start from registers at c3. An inserted
+way starts new, so only the two tag ways and the shared pair carry TATs past
+c2, and their ``TAT + inc`` is added at c3.
 
 The reset and time-step sweeps write the six ways of one set index in both
 sub-tables per cycle, 2,048 cycles in all. The scrubber keeps its position as a

@@ -487,15 +487,10 @@ exactly. Each test runs
 in a process of its own on a seed derived from ``SEED`` and the test name.
 
 The model has no scrubber, because the cycle of a visit is not fixed at the
-ports. A scrub can still move a returning idle flow to its other candidate
-set, and so a later shared flag (S8 of the design review). Where the
-specification makes visits certain, after a whole pass of 24,576 slots with
-no packet, no engine write and no time step, the harness has the model
-invalidate every context that was due at the start of the pass. A scrub in
-traffic is not predicted. Random tests that crowd a pair of candidate sets
-meet it only through the few random flows that share one of those sets, so a
-shared flag that differs from the model after such a flow went idle points to
-this rule first.
+ports and the specification makes a scrub invisible. A scrub removes only
+idle contexts, and an idle way is neither a hit nor busy, so the model meets
+every packet as the engine does whether or not a context was scrubbed. Any
+difference from the model after a flow went idle is therefore an error.
 The test runner, the registry, the error log and the seeding are shared with
 the top-level harness (``dv/common``).
 
@@ -562,8 +557,8 @@ Engine tests by feature
        first's debt.
    * - ``scrub_idle_flow_choice``
      - A flow whose idle way was scrubbed returns while its other candidate
-       set has as many busy ways, so the scrub decides whether a later flow
-       finds both its sets full.
+       set has as many busy ways, and a later flow finds both its sets full
+       as it would without the scrub.
    * - ``e1_paced_flow_aged_out``
      - A paced flow keeps its backlog while ``kt_top`` ages its entry out.
    * - ``scrub_race``, ``e2_stall_with_scrub``
