@@ -171,19 +171,19 @@ Every figure was measured on the released RTL.
 | The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
 | Macros | 36 of 2048x39 | 36 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +13.1 ps and +11.3 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | -39.5 ps and +73 ps (see Known issues) | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, all 47 cover points hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Pipeline proofs at 2 sub-tables x 2 sets x 2 ways | proved | meter state against a serial shadow, one way of a tag per set, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
-| A scrub never changes a later outcome, at 2 sub-tables x 2 sets x 2 ways | proved | fails: 5 of the 15 step tasks of the rules proof give counterexamples (see Known issues) | `make formal` |
+| A scrub never changes a later outcome, at 2 sub-tables x 2 sets x 2 ways | proved | proved on the metering rules (BMC from reset and all 15 step tasks of the induction pass), and `unscrubbed_outcome` passes on the pipe in simulation | `make formal`, `make test-formal-sva` |
 | Pipeline model at 2 sets x 2 ways (4 configurations) | no error | no error, 1.4 million states in all, 4 planted faults caught | `make model` |
 | Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +135.2 ps (WC, kt_pol_regs), worst hold +25.7 ps (BC, kt_pol_join) | `make pnr` |
 | Routed unit netlists equal to RTL | equal | 6 of 6 equal | `make pnr` |
 | Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
 | Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis (`make synth`) gives 130,922 um2 for the engine, of which
-120,739 um2 are the 36 table macros, and 16,121 flops.
+Synthesis (`make synth`) gives 131,038 um2 for the engine, of which
+120,739 um2 are the 36 table macros, and 16,291 flops.
 
 ## Known issues
 
@@ -221,12 +221,15 @@ Classifier, release 1.0:
 
 Policer and pacing engine, release 1.1:
 
-- A scrub can change where a flow is placed next, and through that whether
-  a later flow sharing one of its candidate sets finds all twelve ways busy
-  (design review S8). `make test-formal-sva` fails on `unscrubbed_outcome`,
-  and the rules proof of `make formal` fails in `step_choice` and
-  `step_set0` to 3. The chained harness applies to the transaction model the
-  scrub passes that the specification makes certain.
+- Synthesis of the engine misses non-negative setup slack before repair by
+  39.5 ps, on two bits of `mul_round_q` in `kt_pol_rate`, from the class
+  field of `s_vrd_tdata_i` through the class map and profile selects. The
+  same unit had +170 ps before the pipe's hit began to depend on the busy
+  compares, and its RTL did not change, so synthesis built that path
+  differently. The pipe's own worst endpoint is at +159.3 ps, and the
+  layout estimate of the engine is +73 ps, on the pipe's c2 select of the
+  tag way's TATs. `make pnr`, `make coverage` and `make mutants` have not
+  been run again on the changed pipe.
 - A flow that moves from its class's shared pair to a way starts new there
   (S4). With two choices this needs all twelve ways of its two sets in debt.
 - `make pnr` of the two-choice `kt_pol_table` routes with no DRC and
@@ -245,7 +248,8 @@ Policer and pacing engine, release 1.1:
   leaves open (S6).
 - The local form of the scrub property is checked in simulation only. The
   induction step of the rules proof is split by hand into 15 tasks, because
-  the solver did not close it whole. The proof against the serial shadow
+  the solver did not close it whole, and takes about 24 minutes with two
+  jobs, most of it in the four set tasks. The proof against the serial shadow
   takes about 10 minutes with two jobs.
 - `make pnr` lays out the engine unit by unit (66,646 cells), and
   `make gate-test` runs the engine netlist behind the `kt_top` RTL, not
