@@ -282,9 +282,9 @@ two sub-tables of two sets of two ways, four sets of two ways in all, with
 ``kt_pol_table`` at that size and the flop model of the RAM wrapper behind it
 (both built with ``Sets = 2`` and ``Ways = 2``). TATs, packet times,
 increments and tolerances keep their full widths. Properties 1, 2, 4 and 5
-below are proved unbounded by k-induction. Property 3 does not hold with two
-sub-tables (see Policer scrubbing), and a local form of it is checked in
-simulation only. ``make formal`` also runs every task of
+below are proved unbounded by k-induction. Property 3 is proved on the
+metering rules alone (see Policer scrubbing), and on this harness it is
+checked in simulation. ``make formal`` also runs every task of
 ``formal/kt_pol_pipe.sby`` and ``formal/kt_pol_scrub.sby`` and fails on a
 failed, undecided or broken task. ``make test-formal-sva`` and
 ``make test-formal-sva-vl`` run both policer harnesses in the simulator and
@@ -365,11 +365,13 @@ in ``formal/kt_pol_pipe_sva.sv``, bound into the harness for simulation.
        context. The serial shadow applies scrub visits by the rule of the
        specification, so a scrub invalidates exactly the contexts it should.
    * - 2
-     - ``one_way``, ``one_way_per_set`` and ``hit_one_hot`` (in the pipe)
-     - No tag is valid in two ways of one set in the table, no lookup sees
-       two hits in one set, and the hit that the pipe selects is one way.
-       Keys that share one set and the tag can hit in both candidate sets,
-       so the rule is stated per set.
+     - ``one_way``, ``one_way_per_set`` (in the pipe) and ``own_in_valid``
+       (in ``kt_pol_choose``)
+     - No tag is valid in two ways of one set in the table, and no lookup
+       sees two ways with its tag in one set. Keys that share one set and the
+       tag can hold a way in both candidate sets, so the rule is stated per
+       set. A flow holds at most one busy way of its two sets, because only a
+       busy way with the tag is a hit.
    * - 3
      - ``unscrubbed_outcome``, ``scrub_limit``, ``scrubbed_idle``, and
        ``outcome_equal`` in the rules harness
@@ -401,7 +403,7 @@ Results
 -------
 
 Run times are wall times of ``make formal`` with two jobs on the development
-machine, where the policer job takes about 13 minutes.
+machine, shared with other jobs, where the policer job takes about 19 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -417,19 +419,19 @@ machine, where the policer job takes about 13 minutes.
      - smtbmc, Bitwuzla
      - k-induction, 10
      - pass, unbounded
-     - 45 s
+     - 47 s
    * - ``serial``
      - 1, 2, 4, 5
      - smtbmc, Bitwuzla
      - k-induction, 7
      - pass, unbounded
-     - 10 to 13 min
+     - 19 min
    * - ``reach_*``
      - reachability
      - smtbmc, Bitwuzla
      - BMC, 22 (28 for ``reach_shared``)
      - all five reached
-     - under 2 min each
+     - up to 4.5 min each
 
 The ``serial`` induction closes with a window of six cycles. Nearly all of its
 time goes into that one step, where the solver shows that the design's
@@ -445,9 +447,8 @@ minutes on its last step (Yices after 5 minutes on step 16).
 ``unscrubbed_outcome`` is therefore left out of ``make formal`` and checked in
 simulation only. Property 1 shows that the design gives every packet the
 result of the serial shadow, which applies each scrub visit by its rule in
-issue order, so property 3 reduces to the same statement on the rules alone.
-With two sub-tables that statement is false, and Policer scrubbing gives the
-failing cases.
+issue order, so property 3 reduces to the same statement on the rules alone,
+which Policer scrubbing proves.
 
 We also state a local form of the property. When the design
 clears the valid bit of a way (a table write) or of a shared pair outside the
@@ -506,12 +507,12 @@ happens to fail.
 =====================  ================================================  ========
 Task                   Case                                              Step
 =====================  ================================================  ========
-``reach_hit``          a keyed packet hits a way bypassed from the op    11
-                       one slot older
+``reach_hit``          a keyed packet hits a busy way bypassed from the  11
+                       op one slot older
 ``reach_scrub``        a scrub visit invalidates a way                   12
 ``reach_pace``         a packet is dropped for pace overflow             13
-``reach_scrub_met``    a packet meets a new context where the            15
-                       unscrubbed shadow keeps an old one
+``reach_scrub_met``    a packet's way with its tag is scrubbed in the    15
+                       serial shadow and kept in the unscrubbed one
 ``reach_shared``       a keyed packet finds all four ways of its two     22
                        sets busy and uses the shared pair
 =====================  ================================================  ========
@@ -522,14 +523,16 @@ Simulation
 ``formal/tb_pol_pipe_sva.sv`` drives the harness with a queue of packets
 whose first-beat times follow a NIC time, in epochs that change the arrival
 rate, credits, keyed and metered shares, increments and tolerances, and that
-bring rare time steps (back, or 2^30 ns forward) and resets. It runs 40,000
-cycles per seed. The testbench fails if a run misses a bypassed hit, a full
-set, a scrub invalidation, a packet meeting a scrubbed context, a pace
-overflow or a forced scrub slot. Each seed sees about a thousand packets meet
-a scrubbed context. With two sub-tables ``unscrubbed_outcome`` fails in this
-testbench (355 times on seed 1, in both its forms), for the reasons given in
-Policer scrubbing, so ``make test-formal-sva`` fails. Every other assertion
-of the harness passes, ``result_serial`` among them.
+bring rare time steps (back, or 2^30 ns forward) and resets. A quarter of
+the epochs use increments of up to 4 us, so that both candidate sets of a
+packet fill with debt. It runs 40,000 cycles per seed. The testbench fails if
+a run misses a bypassed hit, a full set, a scrub invalidation, a packet
+meeting a scrubbed context, a pace overflow or a forced scrub slot. On seeds
+1 to 3 a run gives 8,600 to 10,500 results, of which 10 to 54 fall back to a
+shared pair on a full set, and 2,000 to 2,400 packets find their way with
+their tag scrubbed in the serial shadow and kept in the unscrubbed one. Every
+assertion of the harness passes, ``result_serial`` and ``unscrubbed_outcome``
+among them.
 
 Faults caught
 -------------
@@ -543,6 +546,12 @@ removed, the simulator
 (seed 1) fails ``result_serial``, ``table_serial``, ``pairs_serial`` and
 ``unscrubbed_outcome``.
 
+Two faults of the busy-hit lookup were run in the simulator (seed 1) on
+copies of ``kt_pol_choose`` outside the repository. With a tag way taken as a
+hit when it is idle, ``result_serial``, ``table_serial``, ``pairs_serial``
+and ``unscrubbed_outcome`` fail. With the op's own idle way no longer taken
+first, ``one_way`` and ``table_serial`` fail.
+
 Two more faults, in the scrub limit of the pipe, were run as BMC to depth 22
 without the ``h_*`` lemmas, keeping one assertion. With the limit taken as
 ``t_ref`` instead of ``t_ref`` minus the largest tolerance, ``scrub_limit``
@@ -553,8 +562,8 @@ step 19.
 What is not proved
 ------------------
 
-* Property 3, which does not hold with two sub-tables (see Policer
-  scrubbing). The local form (above).
+* Property 3 on this harness, which is proved on the rules alone (Policer
+  scrubbing) and checked here in simulation. The local form (above).
 * Other sizes, classes above 3 and tags above two bits.
 * The rate, join, output and register units, which are reduced to the rules
   of the environment. ``join_empty_i`` is free, so the drain of a time step is
@@ -571,9 +580,8 @@ shadow, which applies each scrub visit by its rule in issue order, so the
 property reduces to one about the metering rules alone. Applied serially,
 the rules must give every packet the same outcome with the scrub visits as
 without them. We check that statement on ``formal/kt_pol_scrub_formal.sv``, a
-harness that holds no design. With the one-table rules it was proved. With
-the two-choice rules of Lookup it is false, and the proof fails (see
-Results).
+harness that holds no design. It is proved for the two-choice rules of
+Lookup, in which a hit is a busy way with the tag.
 
 Harness
 -------
@@ -662,9 +670,14 @@ The lemmas hold for these reasons:
 * TATs at or below ``now`` give the same results as TATs equal to ``now``
   (steps 1 to 6 of Metering), so a dead context, an invalid way and a new
   context meet a packet alike.
+* A hit is a busy way with the tag, sub-table 0 first, and a busy context is
+  live. The live contexts are the same in both shadows, so both hit the same
+  context or neither hits.
+* A packet that does not hit goes to the set with fewer busy ways, which is
+  the same set in both shadows, and takes a way that is not busy. Which one
+  it takes changes no outcome, and the way it overwrites is dead afterwards.
 * A keyed packet falls back to the shared pair only when every way of its
-  two sets is busy at ``now``. A busy context is live, and the live contexts
-  are the same in both shadows, so both fall back or neither does.
+  two sets is busy at ``now``, so both fall back or neither does.
 * After a packet the floor is its ``now``, so every context it leaves with
   TATs at or below ``now`` is dead, wherever each shadow placed its own.
 
@@ -708,16 +721,15 @@ k-induction of the same assertions, one op per cycle at depth 3, ran for 12
 minutes on its one real step without an answer. Step queries that asserted
 each lemma after the op with no groups in between ran for more than 5
 minutes each and were stopped. With the work split into the groups above,
-and ``h_live_sets`` into one task per set, every query closes in well
-under a minute.
+and ``h_live_sets`` into one task per set, every query closes, the set
+tasks in 5.5 to 18 minutes.
 
 Results
 -------
 
-Run times are wall times of the tasks run one at a time on the development
-machine, shared with other jobs. ``make formal-scrub`` with two jobs takes 4
-minutes and fails, on the step tasks marked below, which is why the whole
-statement is not proved.
+Run times are solver times of each task in one run of ``make formal-scrub``
+with two jobs on the development machine, shared with other jobs. The whole
+run takes 24 minutes and passes every task.
 
 .. list-table::
    :header-rows: 1
@@ -731,47 +743,35 @@ statement is not proved.
      - smtbmc, Bitwuzla
      - BMC, 4
      - pass
-     - 40 s
+     - 26 s
    * - ``step_choice``
      - smtbmc, Bitwuzla
      - one op from a free state
-     - fail
-     - 4 s
+     - pass
+     - 87 s
    * - ``step_set0`` to 3
      - smtbmc, Bitwuzla
      - one op from a free state
-     - fail, each
-     - under 10 s each
-   * - the other 10 ``step_*``
+     - pass, each
+     - 5.5 to 18 min each
+   * - the other 11 ``step_*``
      - smtbmc, Bitwuzla
      - one op from a free state
      - pass, each
-     - up to 76 s each
+     - up to 126 s each
    * - ``reach_*``
      - smtbmc, Bitwuzla
      - BMC, 8
      - all three reached
-     - under 25 s each
+     - up to 66 s each
 
-The counterexamples show the two ways in which a scrub becomes visible.
-
-* ``step_set0`` to 3. A flow's context is dead and kept in the unscrubbed
-  shadow and cleared in the scrubbed one. The flow's next packet hits the
-  dead context in the unscrubbed shadow and is inserted into its other
-  candidate set in the scrubbed one, because that set has fewer busy ways.
-  The live contexts of the two sets then differ between the shadows, and a
-  later packet that shares one of these sets can find all its ways busy in
-  one shadow and not in the other. This is the case that Scrubbing in the
-  specification states.
-* ``step_choice``. Two keys share one candidate set and the tag. A dead
-  context with the tag in sub-table 0 is kept in the unscrubbed shadow and
-  cleared in the scrubbed one, and a live context with the tag sits in
-  sub-table 1. The unscrubbed shadow takes the sub-table 0 hit and meters the
-  packet as new, and the scrubbed one meets the live context.
-
-Both go away if a tag match on an idle way counts as an idle way rather than
-a hit, with the packet inserted by the rule of Lookup into its own idle way
-when that lies in the chosen set. That rule is not the specification's.
+Before a hit needed a busy way, ``step_choice`` and ``step_set0`` to 3 failed
+in seconds. In one counterexample the unscrubbed shadow hit a flow's dead way
+and the scrubbed one inserted the flow into its other candidate set, so a
+later packet found all its ways busy in one shadow only. In the other, keys
+that share one set and the tag met a dead way with the tag in sub-table 0 in
+one shadow and a live way in sub-table 1 in the other. Neither case exists
+once a dead way with the tag counts as idle.
 
 Reachability
 ------------
@@ -783,8 +783,8 @@ is about, each expecting its assertion that the case never happens to fail.
 Task                   Case                                                    Step
 =====================  ======================================================  ======
 ``reach_scrub``        a scrub visit clears a context                          3
-``reach_scrub_met``    a packet meets a context cleared in the scrubbed        4
-                       shadow and dead in the unscrubbed one
+``reach_scrub_met``    a packet's way with its tag is cleared in the           4
+                       scrubbed shadow and kept in the unscrubbed one
 ``reach_shared``       a keyed packet finds both its sets full and uses the    7
                        shared pair
 =====================  ======================================================  ======
@@ -800,12 +800,10 @@ reset before times reach the bound. ``make test-formal-sva`` runs it for
 Verilator. The environment rules are assertions there, and
 the testbench fails if a run never clears a context, never has a packet meet
 a cleared context or never falls back to a shared pair. On seeds 1 to 3 a
-run meters 25,100 to 27,500 packets, clears 4,700 to 6,300 ways, has 4,500 to
-6,000 packets meet a cleared way and 550 to 1,610 keyed packets fall back to
-a shared pair, and its op times pass 2^43 TAT units before a reset. These
-figures are those of the one-table rules. With two sub-tables
-``outcome_equal``, ``h_live_sets`` and ``h_live_pairs`` fail on seed 1
-(1,154, 17,542 and 256 times), for the reasons given in Results.
+run meters 25,400 to 26,700 packets, clears 4,200 to 4,500 ways, has 7,800 to
+9,300 packets whose way with their tag is cleared in the scrubbed shadow and
+kept in the other, and 26 to 54 keyed packets fall back to a shared pair, and
+its op times pass 2^43 TAT units before a reset. Every assertion passes.
 
 Faults caught
 -------------
