@@ -156,8 +156,9 @@ Policer and pacing engine
 
 The engine's plan was reviewed in the same way, by a reviewer who got the
 requirements, the plan and the classifier's specification. The findings are
-E1 to E9, and E10 was added after release. Test names are those of ``make
-test-pol`` unless another target is given.
+E1 to E9. E10 came after release from the engine's own reading of its
+specification (S1 below) and changed the table. Test names are those of
+``make test-pol`` unless another target is given.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +179,7 @@ test-pol`` unless another target is given.
        keyed by its own hash through the classifier's parser. A miss takes
        only an invalid or idle way, and a flow that finds none is metered on
        its class's shared pair.
-     - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_five_colliding``,
+     - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_thirteen_colliding``,
        ``e1_paced_flow_aged_out``
    * - E2
      - A scrub clamped TATs against the current time while older packets
@@ -240,25 +241,26 @@ test-pol`` unless another target is given.
        counted and starts an invalidating sweep with the inputs held.
      - ``e9_time_steps``
    * - E10
-     - Found after release from S1 below. 16,384 flows that all hold debt at
-       once (backlogged pacers) hash into 4,096 sets of four ways, as many
-       contexts as flows. About a fifth find their set full and are
-       metered together on their class's shared pair, so their pacing and
-       policing are wrong. The table had been sized at the flow count.
+     - 16,384 flows that all hold debt (backlogged pacers) hashed into 4,096
+       sets of four ways, as many contexts as flows. About a fifth find their
+       set full and are metered together on their class's shared pair, so
+       their pacing and policing are wrong.
      - serious
-     - Two-choice hashing over two sub-tables of 2,048 sets of six ways
-       (24,576 contexts, 36 macros). Both candidate sets of a flow are read
-       in one slot, and a miss inserts into the set with fewer busy ways. A
-       balls-into-bins count gives no full set at 16,384 flows in debt,
-       against 19.8 % of flows before.
-     - ``pol_e10_backlog`` (16,384 backlogged paced flows behind ``kt_top``,
-       shared-pair packets under 0.1 %, every packet against the model); the
-       E1 tests; the bypass and scrub tests over both sub-tables;
-       ``make pol-targets``; ``make model`` and ``make formal`` at two
-       sub-tables
+     - Two-choice hashing over two sub-tables of 2,048 sets x 6 ways (24,576
+       contexts on 36 macros). Both candidate sets are read in one slot, and
+       a miss inserts into the set with fewer busy ways. The bypass and the
+       scrubber cover both sub-tables.
+     - ``rotation_16384``, ``rotation_20000``, ``one_shared_set``,
+       ``sub1_insert_then_hit``, ``scrub_behind_insert``,
+       ``twelve_busy_ways`` (``make test-pol-pipe``); behind ``kt_top``,
+       ``e10_backlogged_16k`` and ``make pol-targets`` (shared fraction),
+       ``one_set_shared_back_to_back``, ``sub_table_one_hit`` and
+       ``twelve_ways_debt``; ``spec_scrub_race_aimed`` and
+       ``scrub_race_chained`` in both sub-tables;
+       ``make model``; ``make formal``
 
 A reading of the engine's specification, written from the plan, found seven
-more cases.
+more cases (S1 to S7). S8 was added with the two-choice table.
 
 .. list-table::
    :header-rows: 1
@@ -274,9 +276,11 @@ more cases.
        About a fifth find their set full and are metered together on their
        class's shared pair.
      - serious
-     - Not fixed at the time. The table size was the plan's, and the
-       specification stated the limit. Fixed later as E10.
-     - ``e1_rotation_16k`` (shared-pair count against the model)
+     - Fixed by the two-choice table of E10. At 16,384 flows in debt the
+       pipe bench puts no packet on a shared pair, against the target of
+       fewer than 0.1 %.
+     - ``rotation_16384`` (``make test-pol-pipe``), ``e1_rotation_16k``
+       and ``make pol-targets`` (shared fraction against the model)
    * - S2
      - ``m_pvd`` held for 10 us. A receiver that counts the pace delay from
        the verdict's arrival releases a later packet of the flow first.
@@ -296,8 +300,11 @@ more cases.
      - A flow moves from its class's shared pair to a way that went idle, and
        its next packet starts new, ahead of the backlog it left.
      - moderate
-     - Not fixed. The specification states the limit.
-     - none
+     - Not fixed, and the specification states the limit. With two choices a
+       flow reaches a shared pair only when all twelve ways of its two sets
+       hold debt, which 16,384 flows in debt do not cause.
+     - ``twelve_busy_ways`` (``make test-pol-pipe``, flows moving between
+       ways and the shared pair against the reference)
    * - S5
      - ``m_pkt`` held for 600 s in the middle of a frame. ``t_ref`` stays at
        its first beat, nothing is scrubbed, and TAT differences wrap.
@@ -320,6 +327,30 @@ more cases.
      - minor
      - ``t_ref`` is taken in the cycle the visit issues.
      - ``e2_stall_with_scrub``; ``make model``
+   * - S8
+     - Found while the two-choice table was designed. A flow whose way in
+       sub-table 0 went idle and was scrubbed. Without the scrub its next
+       packet hits that way. After it the packet misses and is inserted into
+       sub-table 1 when that set has fewer busy ways. A later flow whose sets
+       are the same sub-table 0 set and a full sub-table 1 set then finds a
+       free way in one case and its class's shared pair in the other, so a
+       scrub can change a later packet's shared flag and metering. Keys that
+       share a set and the tag see it at once, because an idle way with the
+       tag in sub-table 0 hid the debt of their way in sub-table 1.
+     - moderate
+     - Fixed. A hit is a busy way with the tag. An idle way with the tag
+       counts as an idle way, and the packet is inserted by the rule of
+       Lookup, into its own idle way when that lies in the chosen set, so a
+       tag still holds one way per set. An idle way meets every packet as an
+       empty way does, so a scrubbed idle way changes no hit, busy count,
+       set choice or outcome. A flow holds at most one busy way of its two
+       sets, and any other way with its tag is idle.
+     - ``scrub_idle_tag_twin`` and ``scrub_free_placement``
+       (``make test-pol-pipe``, against a reference that never scrubs);
+       ``scrub_idle_flow_choice`` and the other chained scrub tests, with a
+       model that never scrubs; the idle-tag case of ``make test-kp-model``;
+       ``step_choice`` and ``step_set0`` to 3 of ``make formal-scrub``;
+       ``unscrubbed_outcome`` (``make test-formal-sva``)
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

@@ -3,7 +3,7 @@ module tb_pol_pipe_sva;
   import kt_pkg::*;
   import kt_pol_pkg::*;
 
-  localparam int unsigned Sets = 4;
+  localparam int unsigned Sets = 2;  // sets of one sub-table
   localparam int unsigned Ways = 2;
   localparam int unsigned Depth = 8;  // packets accepted and not yet issued
 
@@ -69,7 +69,8 @@ module tb_pol_pipe_sva;
     step_pct    = ($urandom_range(3, 0) == 0) ? 1 : 0;
     reset_pct   = ($urandom_range(7, 0) == 0) ? 1 : 0;
     advance_max = ($urandom_range(3, 0) == 0) ? 2000 : 40;
-    inc_max     = ($urandom_range(1, 0) == 0) ? 64 * 50 : 64 * 400;
+    inc_max     = ($urandom_range(3, 0) == 0) ? 64 * 4000 : (($urandom_range(1, 0) == 0) ? 64 * 50
+                                                                                     : 64 * 400);
     tol_max     = $urandom_range(200, 0);
     epoch_left  = $urandom_range(3000, 300);
   endfunction
@@ -94,7 +95,8 @@ module tb_pol_pipe_sva;
     v.cls           = KT_CLASS_W'($urandom_range(3, 0));
     v.flow          = KT_FLOW_W'($urandom);
     o.rec.keyed     = chance(keyed_pct);
-    o.rec.set       = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[0]    = KP_SET_W'($urandom_range(Sets - 1, 0));
+    o.rec.set[1]    = KP_SET_W'($urandom_range(Sets - 1, 0));
     o.rec.tag       = KP_TAG_W'($urandom_range(3, 0));
     o.rec.len       = KP_LEN_W'($urandom);
     o.rec.len_sat   = chance(5);

@@ -14,6 +14,7 @@ namespace {
 
 constexpr uint64_t kStepLimit = uint64_t(1) << 29;
 constexpr unsigned kSettleCycles = 8;
+// One visit a slot over every context, and room for a sweep of 2,048 cycles
 
 unsigned kept_lanes(uint32_t keep) {
   unsigned lanes = 0;
