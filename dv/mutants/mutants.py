@@ -158,8 +158,11 @@ def draw(args):
     pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
     rng = random.Random(args.seed)
     next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    counts = {"control": args.count // 2, "data": args.count // 2}
+    if args.control is not None:
+        counts = {"control": args.control, "data": args.count - args.control}
     for kind in ("control", "data"):
-        chosen = shuf([c for c in pool if c[2] == kind], args.count // 2, f"{args.seed}-{kind}")
+        chosen = shuf([c for c in pool if c[2] == kind], counts[kind], f"{args.seed}-{kind}")
         for item in chosen:
             path, number = item.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
@@ -236,6 +239,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--seed", default="kithairon")
     p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--control", type=int, help="rows of control logic among them, to replace rows"
+                        " whose lines are gone; half by default")
     p_draw.add_argument("files", nargs="+")
     p_run = sub.add_parser("run")
     p_run.add_argument("--build", required=True)
