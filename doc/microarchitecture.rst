@@ -351,6 +351,14 @@ only the last depends on the frame's state:
   outcomes, or passes the beat by, so the loop through the state register is
   one select wide.
 
+The key record looks up two outcomes in every beat, both from registers: one
+at slot 8 with the class that the IP header names, for a first beat, and one
+at the position and class in the walk state. The first-beat flag then picks
+between them, because it fans out to the whole walk state and would make the
+loop too long at 480 MHz in front of the slot subtract. An IPv4 frame never
+has bytes pending, so its port window is applied on a branch of its own beside
+the IPv6 steps. Neither takes a cycle.
+
 When the slots start at lane 6, slot 3 ends in the next beat. A fragment
 header there waits for its offset, and a TCP or UDP header for its
 destination port, in bytes 0 and 1 of the next beat. The key record also
@@ -363,7 +371,9 @@ Close and push
 The key closes at the beat that holds the last byte it reads, or at TLAST.
 An IP frame never closes before beat 1, because the addresses end there
 whatever the tags. The push follows the close beat by five cycles, as the
-record's does. The last byte a key can read is frame byte 121 (two tags,
+record's does. A plain IPv4 frame closes at beat 1 and is pushed 6 cycles
+after its first beat, and the deepest stack closes at beat 3 and is pushed
+after 8. The last byte a key can read is frame byte 121 (two tags,
 IPv6, 56 bytes of extension headers, then the ports), so every key closes by
 beat 3, which an assertion checks. TKEEP faults are judged up to the close
 beat, and later ones count as ``late_keep``.

@@ -81,6 +81,27 @@ module kt_rx_key
     return result;
   endfunction
 
+  // Whether a walk at this position enters the beat's table, and its step there
+  function automatic logic enters(logic [PosW-1:0] base, logic [PosW-1:0] pos);
+    logic [PosW-1:0] slot;
+    slot = pos - base;
+    return (pos >= base) && (slot < PosW'(KT_WALK_SLOTS));
+  endfunction
+
+  function automatic kt_walk_step_t lookup(
+      kt_walk_step_t [KT_WALK_SLOTS-1:0][KT_WALK_CLASSES-1:0] table_in, logic [PosW-1:0] base,
+      logic [PosW-1:0] pos, kt_walk_cls_e cls);
+    logic          [                1:0] slot;
+    kt_walk_step_t [KT_WALK_CLASSES-1:0] row;
+    slot = 2'(pos - base);
+    row  = table_in[slot];
+    case (cls)
+      WALK_FRAG:  return row[WALK_FRAG];
+      WALK_PORTS: return row[WALK_PORTS];
+      default:    return row[WALK_OPTS];
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // WALK STATE
   // ---------------------------------------------------------------------------
@@ -108,11 +129,18 @@ module kt_rx_key
   logic                                  fault_any;
   logic                                  closes;
   kt_frame_kind_e                        kind_d;
+  logic                                  first_enters;
+  logic                                  later_enters;
+  logic                                  ports_here;
+  kt_walk_step_t                         first_step;
+  kt_walk_step_t                         later_step;
 
   assign active = valid_i && (first_i || !rec_done_q);
   assign port_end = FrameLenW'({l4_quad_i, 2'b10}) + FrameLenW'(PortBytes);
   assign addr_bytes = ipv6_i ? FrameLenW'(2 * AddrBytes) : FrameLenW'(2 * Ipv4AddrBytes);
   assign addr_end = FrameLenW'({addr_quad_i, 2'b10}) + addr_bytes;
+  assign ports_here = (idx_i == BeatIdxW'((port_end - 1'b1) >> 5))
+      && (!last_i || frame_len_i >= port_end);
   assign ip_frame = (ipv4_i || ipv6_i) && !hdr_err_i && !head_i.three_tags && !head_i.eth_short;
 
   // The first beat starts the walk at the IP header's own next header
@@ -139,80 +167,88 @@ module kt_rx_key
 
   assign walk_in = first_i ? walk_init : walk_q;
 
+  // TABLE LOOKUP
+  // Both lookups run from registers and the first beat only picks one, to keep
+  // the wide fanout of first_i out of the slot subtract.
+  assign first_enters = enters(walk_i.base, FirstPos);
+  assign first_step = lookup(walk_i.step, walk_i.base, FirstPos, walk_init.cls);
+  assign later_enters = enters(walk_i.base, walk_q.pos);
+  assign later_step = lookup(walk_i.step, walk_i.base, walk_q.pos, walk_q.cls);
+
   always_comb begin
-    walk_t                               walk;
-    kt_walk_step_t                       step;
-    kt_walk_step_t [KT_WALK_CLASSES-1:0] row;
-    logic          [           PosW-1:0] slot;
+    walk_t         walk;
+    kt_walk_step_t step;
+    logic          in_table;
     walk = walk_in;
 
-    // Bytes left over from the previous beat
-    if (!walk.done && walk.pend == PEND_OFFSET) begin
-      if (!walk_i.carry_have) begin
-        walk = decide(walk, KT_L4_UNKNOWN);
-      end else begin
-        walk.proto = walk.pend_next;
-        walk.pend  = PEND_NONE;
-        if ((walk_i.carry[0] != '0) || (walk_i.carry[1][7:3] != '0)) begin
-          walk = decide(walk, KT_L4_ABSENT);
-        end else if (walk.cls == WALK_END) begin
-          walk = decide(walk, KT_L4_ABSENT);
-        end
-      end
-    end
-    if (!walk.done && walk.pend == PEND_DPORT) begin
-      if (walk_i.carry_have) begin
-        walk.dport = {walk_i.carry[0], walk_i.carry[1]};
-        walk = decide(walk, KT_L4_PRESENT);
-      end else begin
-        walk = decide(walk, KT_L4_UNKNOWN);
-      end
-    end
-
-    // IPv6 headers that start in this beat
-    slot = walk.pos - walk_i.base;
-    row  = walk_i.step[slot[1:0]];
-    case (walk.cls)
-      WALK_FRAG:  step = row[WALK_FRAG];
-      WALK_PORTS: step = row[WALK_PORTS];
-      default:    step = row[WALK_OPTS];
-    endcase
-    if (ipv6_i && !walk.done && walk.pend == PEND_NONE && walk.pos >= walk_i.base
-        && slot < PosW'(KT_WALK_SLOTS)) begin
-      if (step.read) begin
-        walk.proto = walk_i.slot_bytes[step.read_slot][0];
-      end
-      case (step.exit)
-        EXIT_LATER: begin
-          walk.pos = step.next_pos;
-          walk.cls = step.next_cls;
-        end
-        EXIT_OFFSET: begin
-          walk.pend      = PEND_OFFSET;
-          walk.pend_next = walk_i.slot_bytes[KT_WALK_SLOTS-1][0];
-          walk.pos       = step.next_pos;
-          walk.cls       = step.next_cls;
-        end
-        EXIT_DPORT: begin
-          walk.pend = PEND_DPORT;
-          walk.sport = {
-            walk_i.slot_bytes[KT_WALK_SLOTS-1][0], walk_i.slot_bytes[KT_WALK_SLOTS-1][1]
-          };
-        end
-        default: begin
-          walk.sport = {walk_i.slot_bytes[step.port_slot][0], walk_i.slot_bytes[step.port_slot][1]};
-          walk.dport = {walk_i.slot_bytes[step.port_slot][2], walk_i.slot_bytes[step.port_slot][3]};
-          walk = decide(walk, step.l4_state);
-        end
-      endcase
-    end
-
     // IPv4 ports
-    if (ipv4_i && !walk.done && idx_i == BeatIdxW'((port_end - 1'b1) >> 5)
-        && (!last_i || frame_len_i >= port_end)) begin
-      walk.sport = {ports_d[0], ports_d[1]};
-      walk.dport = {ports_d[2], ports_d[3]};
-      walk = decide(walk, KT_L4_PRESENT);
+    // An IPv4 frame never leaves the walk pending, so the IPv6 steps are kept
+    // off its path.
+    if (ipv4_i) begin
+      if (!walk.done && ports_here) begin
+        walk.sport = {ports_d[0], ports_d[1]};
+        walk.dport = {ports_d[2], ports_d[3]};
+        walk = decide(walk, KT_L4_PRESENT);
+      end
+    end else begin
+      // Bytes left over from the previous beat
+      if (!walk.done && walk.pend == PEND_OFFSET) begin
+        if (!walk_i.carry_have) begin
+          walk = decide(walk, KT_L4_UNKNOWN);
+        end else begin
+          walk.proto = walk.pend_next;
+          walk.pend  = PEND_NONE;
+          if ((walk_i.carry[0] != '0) || (walk_i.carry[1][7:3] != '0)) begin
+            walk = decide(walk, KT_L4_ABSENT);
+          end else if (walk.cls == WALK_END) begin
+            walk = decide(walk, KT_L4_ABSENT);
+          end
+        end
+      end
+      if (!walk.done && walk.pend == PEND_DPORT) begin
+        if (walk_i.carry_have) begin
+          walk.dport = {walk_i.carry[0], walk_i.carry[1]};
+          walk = decide(walk, KT_L4_PRESENT);
+        end else begin
+          walk = decide(walk, KT_L4_UNKNOWN);
+        end
+      end
+
+      // IPv6 headers that start in this beat
+      step     = first_i ? first_step : later_step;
+      in_table = first_i ? first_enters : later_enters;
+      if (ipv6_i && !walk.done && walk.pend == PEND_NONE && in_table) begin
+        if (step.read) begin
+          walk.proto = walk_i.slot_bytes[step.read_slot][0];
+        end
+        case (step.exit)
+          EXIT_LATER: begin
+            walk.pos = step.next_pos;
+            walk.cls = step.next_cls;
+          end
+          EXIT_OFFSET: begin
+            walk.pend      = PEND_OFFSET;
+            walk.pend_next = walk_i.slot_bytes[KT_WALK_SLOTS-1][0];
+            walk.pos       = step.next_pos;
+            walk.cls       = step.next_cls;
+          end
+          EXIT_DPORT: begin
+            walk.pend = PEND_DPORT;
+            walk.sport = {
+              walk_i.slot_bytes[KT_WALK_SLOTS-1][0], walk_i.slot_bytes[KT_WALK_SLOTS-1][1]
+            };
+          end
+          default: begin
+            walk.sport = {
+              walk_i.slot_bytes[step.port_slot][0], walk_i.slot_bytes[step.port_slot][1]
+            };
+            walk.dport = {
+              walk_i.slot_bytes[step.port_slot][2], walk_i.slot_bytes[step.port_slot][3]
+            };
+            walk = decide(walk, step.l4_state);
+          end
+        endcase
+      end
     end
 
     // A frame that ends first leaves the walk unknown
@@ -333,6 +369,7 @@ module kt_rx_key
   `KT_ASSERT(one_record, valid_i && first_i |-> rec_done_q)
   `KT_ASSERT(ports_present,
              push_q && kind_q == KT_FRAME_IP |-> walk_q.done && walk_q.pend == PEND_NONE)
+  `KT_ASSERT(v4_never_pending, active && ipv4_i |-> walk_in.pend == PEND_NONE)
   `KT_ASSERT(pos_range, active && !walk_d.done |-> walk_d.pos >= FirstPos && walk_d.pos <= EndPos)
 
   // A fragment header at the edge of a beat sits at slot 8, 9, 12 or 13, so
