@@ -197,7 +197,7 @@ def multipliers_of(reference, findings):
 # REPORTS
 # ---------------------------------------------------------------------------
 ENGINE_TOP = "kt_pol_top"
-ENGINE_MACROS_EXPECTED = 24
+ENGINE_MACROS_EXPECTED = 36
 ENGINE_PRODUCTS_EXPECTED = 1
 
 # Every line of these reports must take one of these forms, so a report that
