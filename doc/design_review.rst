@@ -350,7 +350,8 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        ``scrub_idle_flow_choice`` and the other chained scrub tests, with a
        model that never scrubs; the idle-tag case of ``make test-kp-model``;
        ``step_choice`` and ``step_set0`` to 3 of ``make formal-scrub``;
-       ``unscrubbed_outcome`` (``make test-formal-sva``)
+       ``unscrubbed_outcome`` (``make test-formal-sva``);
+       ``FAULT_IDLE_HIT`` and ``pol_sets`` (``make model``)
 
 A review of the engine's RTL against its specification, before release, and
 a set of top-level tests written from the specification alone, without the

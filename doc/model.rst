@@ -336,51 +336,71 @@ would then have to be two slots deep. The model would need the same change.
 * A flow has one candidate set in each sub-table. Flows 0 and 1 share both
   candidate sets, and flow 2 shares only set 0 of sub-table 0 with them, so
   one op can meet an older op on one of its sets and not the other.
-* A valid way with the flow's tag in either candidate set is a hit. On a
-  miss the set with fewer busy ways (valid and not idle) is chosen,
-  sub-table 0 on a tie, then its lowest invalid way, else its lowest idle
-  way. With every way of both sets busy the packet is metered on the shared
-  pair.
+* A busy way (valid, a TAT above ``now``) with the flow's tag in either
+  candidate set is a hit, sub-table 0 first. A way with the tag that is idle
+  is not a hit and counts as an idle way. On a miss the set with fewer busy
+  ways is chosen, sub-table 0 on a tie, and in it the flow's own idle way,
+  else the lowest invalid way, else the lowest idle way. With every way of
+  both sets busy the packet is metered on the shared pair.
 * The bypass compares sub-table, set and way of the older op's write with
   every way of both candidate sets of the younger op.
 * A scrub visit reads one (sub-table, set, way). In the configuration with
   two sets it may visit any of the eight in any slot, which covers the walk
   in turn and keeps the pointer out of the state. The one-set
   configurations walk q = ways x (sets x sub-table + set) + way in turn.
+  A visit whose way is invalid, or too busy to be scrubbed after one more
+  time unit, drops its sub-table, set, way and view at c2, because no later
+  cycle reads them. The order numbers of results are kept relative to the
+  next push, so their absolute values stay out of the state.
 * A time step holds the port for one slot, the older op writes back, and
   the sweep then clears both sub-tables and the pair at once.
 
 The model checks that every outcome and every TAT equal serial application,
 that the drained table equals the serial table, that a flow holds at most one
-way of its two candidate sets and sits only in its own candidate sets, that
-results are pushed in issue order with none lost or repeated, that no way is
-written in phase 0, and that a waiting packet with a credit issues within two
-slots. rumur's deadlock check is on.
+busy way of its two candidate sets and sits only in its own candidate sets,
+that a tag never holds two ways of one set, that results are pushed in issue
+order with none lost or repeated, that no way is written in phase 0, and that
+a waiting packet with a credit issues within two slots. rumur's deadlock
+check is on.
+
+The serial table is never scrubbed, while the pipe's RAM is. Every outcome
+check therefore also shows that no scrub changed an outcome, within the
+flows and sizes of the model. The drained comparison takes, for each flow,
+the largest TAT of its ways at the newest time, because a flow may leave an
+idle way with its tag behind in the other set, and the two tables may place
+flows differently after a scrub.
 
 =================  ==========  ==========  ==========================================
 Configuration      States      Time        Content
 =================  ==========  ==========  ==========================================
-``pol_two``        780,386     234 s       2 sub-tables x 2 sets x 2 ways, 3 flows,
+``pol_two``        589,371     180 s       2 sub-tables x 2 sets x 2 ways, 3 flows,
                                            keyed packets, a policer, red marked
-``pol_mark``       65,044      7 s         2 sub-tables x 1 way, 3 flows, not-keyed
+``pol_sets``       6,372       1 s         as ``pol_two`` with 1 way per set
+``pol_mark``       11,963      1 s         2 sub-tables x 1 way, 3 flows, not-keyed
                                            and unmetered packets, red marked
-``pol_stall``      192,744     40 s        as ``pol_mark``, output queue stalls
-``pol_pace``       339,184     48 s        as ``pol_mark``, a pacer
-``pol_pace_drop``  65,044      9 s         as ``pol_pace``, red dropped
+``pol_stall``      34,821      6 s         as ``pol_mark``, output queue stalls
+``pol_pace``       69,311      7 s         as ``pol_mark``, a pacer
+``pol_pace_drop``  11,963      1 s         as ``pol_pace``, red dropped
 =================  ==========  ==========  ==========================================
 
 Every configuration ends with no error and every cover reached. The times
-are rumur's own on two threads (``POL_MODEL_THREADS=2``, the default is 3),
-on 8 cores shared with other jobs at a load of about 10, and
-``make model-pol`` took 8 minutes with the five compilations. An earlier run
-of ``pol_two`` took 349 s at a load of about 16, past five minutes, so this
-configuration is at the limit on a busy machine. It was not timed on an idle
-one. With tolerance 0 and red packets dropped, meter B follows meter A, so
-``pol_pace_drop`` explores the same states as ``pol_mark``.
+are rumur's own on three threads (``POL_MODEL_THREADS=3``), on 8 cores
+shared with other jobs at a load of about 20, and ``make model-pol`` took
+3 minutes 16 seconds with the programs already compiled. Compiling the
+thirteen programs took about 4 minutes on three jobs. Before the scrub
+fields and order numbers were dropped, the new lookup rule took ``pol_two``
+past 2 million states in six minutes without finishing. It was not timed on
+an idle machine. With tolerance 0 and red packets dropped, meter B follows
+meter A, so ``pol_pace_drop`` explores the same states as ``pol_mark``.
+``pol_sets`` is the only configuration in which a scrub could change an
+outcome, because at two ways no flow can find all four ways of its sets
+busy with three flows.
 
 Covers that a configuration cannot reach are written to pass in it. The
 covers are a hit in sub-table 1, a miss placed in sub-table 1, a tie between
-two partly busy sets, an idle way replaced, a bypass between ops that share
+two partly busy sets, an idle way replaced, a flow's own idle way taken
+again, an idle way with the tag left behind in the other set, a bypass
+between ops that share
 one candidate set, a bypass into sub-table 1, a scrub invalidating a way of
 sub-table 1, a red packet, a keyed packet on the shared pair, a pace overflow
 and a red drop.
@@ -393,17 +413,20 @@ What it leaves out
   without finishing, the other packets 0.8 million in three minutes). The
   configurations with those packets have one way per set, because one set of
   two ways passed 2.4 million states. A keyed packet on the
-  shared pair is therefore reached only in the one-way configurations, and
-  a tie between two partly busy sets only at two sets. Set 1 of sub-table 0
-  is visited by the scrubber but holds no flow.
+  shared pair is therefore reached only in the one-way configurations,
+  ``pol_sets`` among them, and a tie between two partly busy sets only in
+  ``pol_two``. Set 1 of sub-table 0 is visited by the scrubber but holds no
+  flow.
 * A pacer at two sets (1.1 million states in 231 s, which left no room for
   the other configurations).
 * The reset sweep apart from the time-step sweep, a second policer, more
   than one class, TAT wrap, staleness of ``t_ref``, and the register slices
   of the rate and output units.
-* Tags that alias. Every flow has its own tag in the model.
+* Tags that alias. Every flow has its own tag in the model, so the case of
+  keys that share a set and the tag, where the first lookup rule showed at
+  once, is left to the formal proof of the scrub and to the pipe tests.
 
-``make model-check-fault`` plants six faults, and each must fail on its own
+``make model-check-fault`` plants seven faults, and each must fail on its own
 property.
 
 ========================  ==============================================  =====
@@ -415,12 +438,17 @@ property.
 ``FAULT_NO_PAIR_BYPASS``  outcome equals serial application               3
 ``FAULT_BOTH_SETS``       drained meter state equals serial application   3
 ``FAULT_SWEEP_SUB0``      drained meter state equals serial application   3
+``FAULT_IDLE_HIT``        outcome equals serial application               10
 ========================  ==============================================  =====
 
 The first four traces are those of release 1.1, in sub-table 0, and the
-scenarios of ``make test-pol-pipe`` cover them. The last two are new, and
+scenarios of ``make test-pol-pipe`` cover them. The last three are new, and
 each must become a directed scenario of the pipe testbench. Slot s issues at
-cycle 3s.
+cycle 3s. ``FAULT_IDLE_HIT`` is the lookup rule the model first had, and it
+runs at two sets of one way, the only size at which a scrub can reach an
+outcome with three flows. At two ways no candidate set pair can have all
+four ways busy, so the shared pair and every outcome stay the same whatever
+the placement.
 
 Bypass on one shared candidate set (``FAULT_BOTH_SETS``, the bypass taken
 only when both candidate sets match):
@@ -446,6 +474,24 @@ Sweep of one sub-table (``FAULT_SWEEP_SUB0``):
   each starts new.
 * Seen: B keeps its way in sub-table 1 and its debt across the time step.
 
+An idle way with the tag taken as a hit (``FAULT_IDLE_HIT``), at one way per
+set. Flows A and B have set 0 of both sub-tables as candidate sets, and flow
+C set 0 of sub-table 0 and set 1 of sub-table 1.
+
+* Stimulus: a packet of A in slot 0, an empty slot, a packet of B in slot 2
+  and of A in slot 3 one time unit later, an empty slot (a scrub of
+  sub-table 1, set 0), a packet of B in slot 5 one time unit later, an empty
+  slot, and packets of C and A in slots 7 and 8.
+* Expected: A takes sub-table 0 and B sub-table 1. At slot 5 both ways are
+  idle, and the scrub of B's way is judged at the time of B's packet, so it
+  invalidates the way. With or without it B's packet misses, both sets tie
+  at no busy way, and B takes the idle way of A in sub-table 0. C then goes
+  to its set of sub-table 1, and A finds set 0 of sub-table 1 free.
+* Seen: without the scrub (the serial table) B hits its idle way in
+  sub-table 1, C takes sub-table 0 on the tie, and A finds both its sets
+  busy and is metered on the shared pair with the shared flag. With the
+  scrub (the pipe) A gets a way of its own.
+
 Writing the model settled these points of the pipe:
 
 * The bypass must compare the set of the sub-table that the older op
@@ -457,11 +503,15 @@ Writing the model settled these points of the pipe:
   needs a bypass from the op one slot older, as in release 1.1.
 * The sweep must start after the writeback of the last op issued before the
   port is held, or that writeback can make an entry valid again behind it.
+* A hit needs a busy way. With the first rule, under which any valid way
+  with the tag was a hit, a scrubbed idle way sent the flow's next packet to
+  the other sub-table, and a later packet could land on the shared pair in
+  one case and not the other (seventh fault). Under the rule now in the
+  specification a flow can leave an idle way with its tag in the other set,
+  so the model checks one busy way per flow, and one way per tag and set,
+  instead of one way per flow.
 * Two keys with the same tag that share only one candidate set can each
-  hold a way, A in its set of sub-table 1 and B in the shared set of
-  sub-table 0. A packet of A then finds its tag in both candidate sets. The
-  specification must say which way wins (sub-table 0 first is the natural
-  choice), and a flow holds at most one way only while tags do not alias.
+  hold a way. The specification takes the busy way in sub-table 0 first.
   The model gives every flow its own tag and does not meet this case.
 
 ACL commit model

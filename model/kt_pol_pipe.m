@@ -28,6 +28,7 @@ const
   FAULT_NO_PAIR_BYPASS: 4;  -- the pair is read at c1 without the older op's write
   FAULT_BOTH_SETS: 5;       -- a packet bypasses an older packet only if both candidate sets match
   FAULT_SWEEP_SUB0: 6;      -- the sweep clears sub-table 0 only
+  FAULT_IDLE_HIT: 7;        -- an idle way with the tag is a hit
   FAULT: FAULT_NONE;
 
 type
@@ -192,24 +193,33 @@ begin
   end;
 end;
 
--- Hit in either set, else the set with fewer busy ways (sub-table 0 on a
--- tie), its lowest invalid way, else its lowest idle way, else the pair
+-- Hit on a busy way with the tag, sub-table 0 first. On a miss the set with
+-- fewer busy ways (sub-table 0 on a tie), in it the flow's own idle way, else
+-- the lowest invalid way, else the lowest idle way, else the pair.
 procedure Choose(v: Cands; f: Flow; now: Tat; var sub: Sub; var way: Way;
                  var use_pair: boolean; var fresh: boolean);
 var
   found: boolean;
   busy: array[Sub] of Count;
+  twin: boolean;
 begin
   found := false;
   use_pair := false;
   fresh := false;
+  twin := false;
   for s: Sub do
     for w: Way do
       if v[s][w].valid & v[s][w].tag = f then
-        assert !found "a flow holds at most one way of the bypassed view";
-        found := true;
-        sub := s;
-        way := w;
+        if !Idle(v[s][w], now) | FAULT = FAULT_IDLE_HIT then
+          assert !found "a flow holds at most one busy way of the bypassed view";
+          if !found then
+            sub := s;
+            way := w;
+          end;
+          found := true;
+        else
+          twin := true;
+        end;
       end;
     end;
   end;
@@ -229,6 +239,13 @@ begin
   sub := (busy[1] < busy[0]) ? 1 : 0;
   fresh := true;
   for w: Way do
+    if !found & v[sub][w].valid & v[sub][w].tag = f then
+      found := true;
+      way := w;
+      cover "own idle way taken again" true;
+    end;
+  end;
+  for w: Way do
     if !found & !v[sub][w].valid then
       found := true;
       way := w;
@@ -244,6 +261,7 @@ begin
     cover "miss placed in sub-table 1" sub = 1;
     cover "tie to sub-table 0 with busy ways" WAYS = 1 | busy[0] = busy[1] & busy[0] > 0;
     cover "idle way replaced" v[sub][way].valid;
+    cover "idle way of the tag left in the other set" twin & !(v[sub][way].valid & v[sub][way].tag = f);
   else
     use_pair := true;
     fresh := false;
@@ -336,6 +354,9 @@ begin
 end;
 
 -- SERIAL MODEL
+
+-- The serial table is never scrubbed, so every outcome compared against it
+-- also shows that scrubs changed none.
 
 procedure SerialApply(var op: Op);
 var
@@ -464,7 +485,10 @@ begin
           op.view[s][w] := op.ram[s][w];
           op.byp[s][w] := false;
           if Busy(a + 1) & FAULT != FAULT_NO_TAG_BYPASS then
-            hit := old.wr_way & old.sub = s & old.cand[s] = op.cand[s] & old.way = w;
+            hit := false;
+            if old.wr_way then
+              hit := old.sub = s & old.cand[s] = op.cand[s] & old.way = w;
+            end;
             if hit & FAULT = FAULT_BOTH_SETS & old.kind = PKT & op.kind = PKT then
               hit := old.cand[Other(s)] = op.cand[Other(s)];
             end;
@@ -540,6 +564,25 @@ begin
       op.pair.valid := false;
     end;
     undefine op.pair_byp;
+
+    -- scrub fields that c3 will not read
+    if op.kind = SCRUB then
+      alias v: op.view[op.sub][op.way] do
+        if v.valid & Idle(v, Sat(1 - MARGIN)) then
+          undefine v.tag;
+          for w: Way do
+            if w != op.way then
+              undefine op.view[op.sub][w];
+            end;
+          end;
+        else
+          undefine op.view;
+          undefine op.sub;
+          undefine op.cand;
+          undefine op.way;
+        end;
+      end;
+    end;
   end;
 end;
 
@@ -554,11 +597,13 @@ begin
     op.wr_pair := false;
     if op.kind = SCRUB then
       tlim := Sat(0 - MARGIN);
-      if op.view[op.sub][op.way].valid & Idle(op.view[op.sub][op.way], tlim) then
-        op.wr_way := true;
-        op.wr_way_valid := false;
-        cover "scrub invalidates a way" true;
-        cover "scrub invalidates a way of sub-table 1" op.sub = 1;
+      if !isundefined(op.sub) then
+        if op.view[op.sub][op.way].valid & Idle(op.view[op.sub][op.way], tlim) then
+          op.wr_way := true;
+          op.wr_way_valid := false;
+          cover "scrub invalidates a way" true;
+          cover "scrub invalidates a way of sub-table 1" op.sub = 1;
+        end;
       end;
       if op.pair.valid & Idle(op.pair, tlim) then
         op.wr_pair := true;
@@ -605,7 +650,7 @@ begin
              "meter state equals serial application";
       undefine op.want;
       cover "red packet" op.res.colour = RED;
-      cover "keyed packet on the shared pair" SETS = 2 | op.res.shared & op.keyed;
+      cover "keyed packet on the shared pair" WAYS = 2 | op.res.shared & op.keyed;
       cover "pace overflow" PACER = 0 | RED_DROP = 1 | op.res.cause = DROP_PACE;
       cover "red drop" RED_DROP = 0 | op.res.cause = DROP_RED;
     end;
@@ -686,6 +731,14 @@ begin
   if pop & out_level > 0 then
     out_level := out_level - 1;
   end;
+
+  -- Order numbers are kept relative to the next push, which changes no check
+  -- and keeps their absolute values out of the state.
+  if Busy(0) & pipe[0].kind != SCRUB then
+    pipe[0].seq := (pipe[0].seq + SEQ_MOD - push_seq) % SEQ_MOD;
+  end;
+  issue_seq := (issue_seq + SEQ_MOD - push_seq) % SEQ_MOD;
+  push_seq := 0;
 end;
 
 -- A packet that arrives at the start of a slot can issue in it
@@ -774,36 +827,42 @@ begin
   return !Busy(0) | pipe[0].kind != PKT;
 end;
 
--- A flow's TATs as a packet at the newest time would meet them
+-- A flow's TATs as a packet at the newest time would meet them. Any way of
+-- the flow other than its busy one is idle and gives 0.
 function EffA(t: Table; f: Flow): Tat;
+var
+  e: Tat;
 begin
+  e := 0;
   for s: Sub do
     for w: Way do
       alias c: t[s][CandSet(f, s)][w] do
         if c.valid & c.tag = f then
-          return Max(c.ta, 0);
+          e := Max(e, c.ta);
         end;
       end;
     end;
   end;
-  return 0;
+  return e;
 end;
 
 function EffB(t: Table; f: Flow): Tat;
+var
+  e: Tat;
 begin
-  if PACER = 0 then
-    return 0;
-  end;
-  for s: Sub do
-    for w: Way do
-      alias c: t[s][CandSet(f, s)][w] do
-        if c.valid & c.tag = f then
-          return Max(c.tb, 0);
+  e := 0;
+  if PACER = 1 then
+    for s: Sub do
+      for w: Way do
+        alias c: t[s][CandSet(f, s)][w] do
+          if c.valid & c.tag = f then
+            e := Max(e, c.tb);
+          end;
         end;
       end;
     end;
   end;
-  return 0;
+  return e;
 end;
 
 function EffPairA(c: Ctx): Tat;
@@ -824,14 +883,26 @@ invariant "a way holds only a flow whose candidate set it is"
     ram[s][u][w].valid -> CandSet(ram[s][u][w].tag, s) = u
   end end end;
 
-invariant "a flow holds at most one way of its two candidate sets"
+-- Busy at the newest arrival
+function BusyAt(c: Ctx): boolean;
+begin
+  return c.valid & !Idle(c, 0);
+end;
+
+invariant "a flow holds at most one busy way of its two candidate sets"
   forall f: Flow do
     forall s: Sub do forall x: Way do forall r: Sub do forall y: Way do
       ((s < r | s = r & x < y)
-       & ram[s][CandSet(f, s)][x].valid & ram[s][CandSet(f, s)][x].tag = f)
-      -> !(ram[r][CandSet(f, r)][y].valid & ram[r][CandSet(f, r)][y].tag = f)
+       & BusyAt(ram[s][CandSet(f, s)][x]) & ram[s][CandSet(f, s)][x].tag = f)
+      -> !(BusyAt(ram[r][CandSet(f, r)][y]) & ram[r][CandSet(f, r)][y].tag = f)
     end end end end
   end;
+
+invariant "a tag never holds two ways of one set"
+  forall s: Sub do forall u: Set do forall x: Way do forall y: Way do
+    (x < y & ram[s][u][x].valid & ram[s][u][y].valid)
+    -> ram[s][u][x].tag != ram[s][u][y].tag
+  end end end end;
 
 invariant "drained meter state equals serial application"
   Drained() ->

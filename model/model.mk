@@ -78,29 +78,33 @@ model-check-fault: $(addprefix $(MODEL_OUT)/fault_,$(MODEL_FAULTS))
 POL_MODEL_SRC := $(ROOT)/model/kt_pol_pipe.m
 POL_MODEL_THREADS ?= 3
 
-# The first configuration has both sub-tables at two sets of two ways. The
-# others keep one set of one way in each to stay within a few minutes.
+# The first configuration has both sub-tables at two sets of two ways, the
+# second two sets of one way, where the shared pair is reached at two sets.
+# The others keep one set of one way in each to stay within a few minutes.
 POL_MODEL_SMALL := SETS=1 WAYS=1 OTHERS=1 SCRUB_ANY=0
-POL_MODEL_CONFIGS := pol_two pol_mark pol_stall pol_pace pol_pace_drop
+POL_MODEL_CONFIGS := pol_two pol_sets pol_mark pol_stall pol_pace pol_pace_drop
 POL_MODEL_SET_pol_two :=
+POL_MODEL_SET_pol_sets := WAYS=1
 POL_MODEL_SET_pol_mark := $(POL_MODEL_SMALL)
 POL_MODEL_SET_pol_stall := $(POL_MODEL_SMALL) POP_STALLS=1 OUT_DEPTH=2
 POL_MODEL_SET_pol_pace := $(POL_MODEL_SMALL) PACER=1
 POL_MODEL_SET_pol_pace_drop := $(POL_MODEL_SMALL) PACER=1 RED_DROP=1
 
-POL_MODEL_FAULTS := no_tat_bypass no_tag_bypass scrub_ram no_pair_bypass both_sets sweep_sub0
+POL_MODEL_FAULTS := no_tat_bypass no_tag_bypass scrub_ram no_pair_bypass both_sets sweep_sub0 idle_hit
 POL_MODEL_SET_no_tat_bypass := FAULT=FAULT_NO_TAT_BYPASS
 POL_MODEL_SET_no_tag_bypass := FAULT=FAULT_NO_TAG_BYPASS
 POL_MODEL_SET_scrub_ram := FAULT=FAULT_SCRUB_RAM
 POL_MODEL_SET_no_pair_bypass := FAULT=FAULT_NO_PAIR_BYPASS $(POL_MODEL_SMALL)
 POL_MODEL_SET_both_sets := FAULT=FAULT_BOTH_SETS
 POL_MODEL_SET_sweep_sub0 := FAULT=FAULT_SWEEP_SUB0
+POL_MODEL_SET_idle_hit := FAULT=FAULT_IDLE_HIT WAYS=1
 POL_MODEL_EXPECT_no_tat_bypass := equals serial application
-POL_MODEL_EXPECT_no_tag_bypass := serial application|at most one way
+POL_MODEL_EXPECT_no_tag_bypass := serial application|at most one busy way|two ways of one set
 POL_MODEL_EXPECT_scrub_ram := equals serial application
 POL_MODEL_EXPECT_no_pair_bypass := equals serial application
-POL_MODEL_EXPECT_both_sets := serial application|at most one way
+POL_MODEL_EXPECT_both_sets := serial application|at most one busy way|two ways of one set
 POL_MODEL_EXPECT_sweep_sub0 := equals serial application
+POL_MODEL_EXPECT_idle_hit := outcome equals serial application
 
 define pol_model_variant
 $(MODEL_OUT)/$(1).m: $(4) $(ROOT)/model/model.mk | model-tool
