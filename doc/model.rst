@@ -389,8 +389,8 @@ shared with other jobs at a load of about 20, and ``make model-pol`` took
 3 minutes 16 seconds with the programs already compiled. Compiling the
 thirteen programs took about 4 minutes on three jobs. Before the scrub
 fields and order numbers were dropped, the new lookup rule took ``pol_two``
-past 2 million states in six minutes without finishing. It was not timed on
-an idle machine. With tolerance 0 and red packets dropped, meter B follows
+past 2 million states in six minutes without finishing. No configuration
+was timed on an idle machine. With tolerance 0 and red packets dropped, meter B follows
 meter A, so ``pol_pace_drop`` explores the same states as ``pol_mark``.
 ``pol_sets`` is the only configuration in which a scrub could change an
 outcome, because at two ways no flow can find all four ways of its sets
@@ -400,10 +400,9 @@ Covers that a configuration cannot reach are written to pass in it. The
 covers are a hit in sub-table 1, a miss placed in sub-table 1, a tie between
 two partly busy sets, an idle way replaced, a flow's own idle way taken
 again, an idle way with the tag left behind in the other set, a bypass
-between ops that share
-one candidate set, a bypass into sub-table 1, a scrub invalidating a way of
-sub-table 1, a red packet, a keyed packet on the shared pair, a pace overflow
-and a red drop.
+between ops that share one candidate set, a bypass into sub-table 1, a scrub
+invalidating a way of sub-table 1, a red packet, a keyed packet on the
+shared pair, a pace overflow and a red drop.
 
 What it leaves out
 ------------------
