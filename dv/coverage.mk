@@ -6,7 +6,7 @@ COV_BUILD := $(BUILD)/coverage
 COV_WORK := $(COV_BUILD)/work
 COV_DATA := $(COV_BUILD)/data
 COV_UNITS ?= parser parser-acl pipe alu entropy tree regs apb pol pol-join pol-regs pol-rate pol-pipe \
-  acl-pipe acl-key acl-regs
+  acl-pipe acl-key acl-key-keep acl-regs
 COV_JOBS ?= 6
 COV_MIN ?= 90
 COV_POL_BINDS := $(sort $(wildcard $(COV_DIR)/kt_cover_pol_*.sv))

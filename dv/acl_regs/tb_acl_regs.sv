@@ -1170,6 +1170,33 @@ module tb_acl_regs;
     end
   endtask
 
+  // Reads of a count whose low word has just carried, with the event a
+  // varying number of cycles ahead of the read
+  task automatic test_counter_carry_reads();
+    logic [31:0] value;
+    $display("counter reads around a carry");
+    for (int offset = 0; offset < 6; offset++) begin
+      wr_is(cnt_high(VERDICTS), 32'h0000_0001, 1'b0);
+      wr_is(cnt_low(VERDICTS), 32'hFFFF_FFFF, 1'b0);
+      step(CntSettle);
+      fork
+        begin
+          set_event(VERDICTS);
+          step();
+          evt = '0;
+        end
+        begin
+          step(offset);
+          rd(cnt_low(VERDICTS), value);
+          rd(cnt_high(VERDICTS), value);
+        end
+      join
+      step(CntSettle);
+      rd_is(cnt_low(VERDICTS), 32'h0000_0000);
+      rd_is(cnt_high(VERDICTS), 32'h0000_0002);
+    end
+  endtask
+
   // An access that starts in reset is held, and one in the first cycle after
   // the reset completes with reset values
   task automatic test_held_access();
@@ -1339,6 +1366,7 @@ module tb_acl_regs;
     step(5);
     test_counter_single_words();
     test_counter_edges();
+    test_counter_carry_reads();
     $display("acl_regs: %0d passed, %0d failed, %0d commits, %0d node rows, %0d rule rows, longest wait %0d",
              n_pass, n_fail, n_commits, n_node_writes, n_rule_writes, hold_max_seen);
     if (n_fail != 0) $fatal(1, "ACL register unit test failed");
