@@ -242,7 +242,9 @@ module kt_apb_completer
   `KT_ASSERT(apb_enable_order, psel_i && penable_i |-> $past(psel_i && (!penable_i || !pready_o)))
   `KT_ASSERT(apb_setup_then_access, psel_i && !penable_i |=> psel_i && penable_i)
   `KT_ASSERT(apb_addr_stable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
-  `KT_ASSERT(apb_data_stable, psel_i && penable_i |-> $stable(pwdata_i) && $stable(pstrb_i))
+  // Write data and strobes are held on writes only
+  `KT_ASSERT(apb_data_stable, psel_i && penable_i && pwrite_i |-> $stable(pwdata_i))
+  `KT_ASSERT(apb_strb_stable, psel_i && penable_i && pwrite_i |-> $stable(pstrb_i))
   `KT_ASSERT_KNOWN(apb_ctrl_known, {psel_i, penable_i})
   `KT_ASSERT(apb_resp_known, access |-> !$isunknown({pslverr_o, pwrite_i, paddr_i}))
 
