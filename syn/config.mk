@@ -9,6 +9,7 @@ export DESIGN_NAME = $(KT_TOP)
 # The netlist comes from our own synthesis run, so the flow only copies it
 export SYNTH_NETLIST_FILES = $(KT_SYNTH_DIR)/$(KT_TOP).v
 export SDC_FILE = $(KT_SYN_DIR)/kt_top.sdc
+export PRE_FLOORPLAN_TCL = $(KT_SYN_DIR)/reset_cut.tcl
 export PRE_CTS_TCL = $(KT_SYN_DIR)/reset_timing.tcl
 
 # MACROS

@@ -19,11 +19,14 @@ set_output_delay -clock clk_i -reference_pin $reference -max $io_max [all_output
 set_output_delay -clock clk_i -reference_pin $reference -min $io_min [all_outputs]
 
 # RESET
-# Recovery and removal at asynchronous reset pins are cut, so only data pins
-# are timed. Before placement the reset net is one unbuffered net to every
-# flop, and its delay means nothing until the flow has buffered it. The
-# layout drops this exception again before clock tree synthesis.
-set_false_path -to [all_registers -async_pins]
+# In a block, rst_ni reaches only the two flops of the reset synchronizer.
+# It is asynchronous to clk_i there, and the second flop resolves its
+# release, so its paths are cut. The synchronized reset is timed like data,
+# by recovery and removal at every asynchronous pin. In a unit laid out
+# alone, rst_ni stands for that synchronized reset and keeps the port budget.
+if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # DESIGN RULES
 # Nets past 16 readers are buffered as early as synthesis, so that paths
