@@ -548,6 +548,45 @@ def engine_lines(engine, top):
 
 
 # ---------------------------------------------------------------------------
+# RESET RELEASE
+# ---------------------------------------------------------------------------
+RESET_CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("recovery", "removal")]
+RESET_SYNC = "u_rst_sync."
+
+
+def reset_figures(folder, top):
+    """Recovery and removal of one block, timed after the clock tree."""
+    path = folder / top / "reports" / "asap7" / top / "base" / "4_reset_release.rpt"
+    figures = {"untimed": defaultdict(list)}
+    for number, line in enumerate(read(path).splitlines(), 1):
+        if match := re.fullmatch(r"reset_pins (\d+)", line):
+            figures["pins"] = int(match.group(1))
+        elif match := re.fullmatch(r"(recovery|removal) (WC|BC) endpoints (\d+) wns (\S+)", line):
+            figures[(match.group(1), match.group(2))] = (int(match.group(3)),
+                                                          float(match.group(4)))
+        elif match := re.fullmatch(r"untimed (recovery|removal) (WC|BC) (\S+)", line):
+            figures["untimed"][(match.group(1), match.group(2))].append(match.group(3))
+        else:
+            raise Missing(f"unparsed line {number} of {path}: {line.strip()!r}")
+    if "pins" not in figures:
+        raise Missing(f"no count of reset pins in {path}")
+    return figures
+
+
+def reset_lines(resets):
+    lines = ["RESET RELEASE AFTER THE CLOCK TREE (reset net buffered by placement), ps"]
+    lines.append(f"  {'block':<12} {'pins':>6} " + " ".join(f"{c + ' ' + k:>12}"
+                                                        for c, k in RESET_CHECKS))
+    for top, figures in resets.items():
+        cells = []
+        for key in RESET_CHECKS:
+            cells.append(f"{figures[key][1]:>+12.1f}" if key in figures else f"{'missing':>12}")
+        lines.append(f"  {top:<12} {figures['pins']:>6} " + " ".join(cells))
+    lines.append("")
+    return lines
+
+
+# ---------------------------------------------------------------------------
 # MAIN
 # ---------------------------------------------------------------------------
 def main():
@@ -558,6 +597,7 @@ def main():
     parser.add_argument("--top", default="kt_top")
     parser.add_argument("--engine", type=Path, help=f"folder of the {ENGINE_TOP} builds")
     parser.add_argument("--acl", type=Path, help=f"folder of the {ACL_TOP} build")
+    parser.add_argument("--reset", type=Path, help="folder of the reset release runs")
     args = parser.parse_args()
     lines = []
     failed = []
@@ -576,6 +616,8 @@ def main():
         top = block_figures(args.folder, args.top)
         engine = block_figures(args.engine, ENGINE_TOP) if args.engine else None
         acl = acl_figures(args.acl) if args.acl else None
+        tops = [args.top] + ([ENGINE_TOP] if engine else []) + ([ACL_TOP] if acl else [])
+        resets = {t: reset_figures(args.reset, t) for t in tops} if args.reset else {}
     except (Missing, json.JSONDecodeError, KeyError) as error:
         print(f"synth summary: report missing or unreadable: {error}", file=sys.stderr)
         return 1
@@ -655,6 +697,8 @@ def main():
         lines += engine_lines(engine, top)
     if acl:
         lines += acl_lines(acl)
+    if resets:
+        lines += reset_lines(resets)
     say("CHECKS")
     macros = top["macros"]
     check(macros == MACROS_EXPECTED, f"{macros} macros, {MACROS_EXPECTED} expected")
@@ -696,6 +740,23 @@ def main():
               f"as products, none expected")
         check(acl["latches"] == 0, f"ACL: {acl['latches']} latches")
         check(acl["estimate"] >= 0, f"ACL: estimate of the layout {acl['estimate']:+d} ps")
+    # Only the synchronizer's own pins may go untimed, because their paths
+    # from rst_ni are cut.
+    for top_name, figures in resets.items():
+        for check_name, corner in RESET_CHECKS:
+            key = (check_name, corner)
+            if key not in figures:
+                check(False, f"{top_name}: no {check_name} slack at {corner}")
+                continue
+            endpoints, slack = figures[key]
+            check(slack >= 0, f"{top_name}: worst {check_name} slack at {corner} {slack:+.1f} ps "
+                  f"over {endpoints} reset pins")
+            untimed = figures["untimed"][key]
+            stray = [pin for pin in untimed if not pin.startswith(RESET_SYNC)]
+            check(not stray and endpoints + len(untimed) == figures["pins"]
+                  and endpoints >= figures["pins"] - 2,
+                  f"{top_name}: {endpoints} of {figures['pins']} reset pins timed for "
+                  f"{check_name} at {corner}, untimed: {', '.join(untimed) or 'none'}")
     say()
 
     # The slack before repair is a target of the RTL, reported as met or
