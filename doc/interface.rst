@@ -312,15 +312,21 @@ Scanner
 -------
 
 The scanner visits the 8,192 (set, way) pairs in order: set 0 ways 0 to 3, then
-set 1, and so on. Aging walks continuously, one operation every
-``AGE_INTERVAL`` cycles at most (aging is off while ``AGE_INTERVAL`` is 0). A
-flush command walks all pairs exactly once from pair 0 and ends when the last
-flush operation has taken effect, and ``STATUS.FLUSH_BUSY`` is high meanwhile.
-Aging is paused during a flush and resumes where it stopped. A flush command
-is ignored while a flush runs (the write gets PSLVERR). A flush written before
-the table sweep has ended starts its walk when the sweep ends. A flow that is
-flushed and inserted again by its next packet is not flushed a second time in
-the same walk.
+set 1, and so on. Aging walks the pairs continuously and requests one
+operation every ``AGE_INTERVAL`` cycles. A request waits for a slot, and one
+still waiting when the next falls due is merged with it. Aging is off while
+``AGE_INTERVAL`` is 0. When ``AGE_INTERVAL`` becomes non-zero again, aging goes
+on where it stopped. While aging is on, ``AGE_TIMEOUT`` plus one aging walk
+(8,192 x ``AGE_INTERVAL`` cycles) must stay below 2^32 time units, because a
+longer idle time wraps.
+
+A flush command walks all pairs exactly once from pair 0 and ends when the
+last flush operation has taken effect, and ``STATUS.FLUSH_BUSY`` is high
+meanwhile. Aging is paused during a flush and resumes where it stopped. A
+flush command is ignored while a flush runs (the write gets PSLVERR). A flush
+written before the table sweep has ended starts its walk when the sweep ends.
+A flow inserted again into a pair that the walk has not yet visited is flushed
+again there.
 
 A scanner operation takes an operation slot that no packet is waiting for.
 Once 63 packet operations have issued since the last scanner operation, a
@@ -481,7 +487,7 @@ Offset    Name           Access  Reset        Description
 0x008     ENT_THR        RW      0x00000000   entropy threshold, bits 15:0, Q0.16
 0x00C     TSCALE         RW      0x00000000   time scale s, bits 4:0
 0x010     AGE_TIMEOUT    RW      0xFFFFFFFF   aging timeout in time units
-0x014     AGE_INTERVAL   RW      0x00000000   cycles between aging operations,
+0x014     AGE_INTERVAL   RW      0x00000000   cycles between aging requests,
                                               0 turns aging off
 0x018     CMD            WO      n/a          commands, read as 0
 0x01C     STATUS         RO      see below    status
