@@ -205,8 +205,8 @@ payload length and the number of bytes received from the payload start up to
 TLAST. The L4 payload length is the IP length minus the IP header length minus
 the L4 header length, clamped at zero (for IPv6 the IP header length is 40 and
 the IP length is the payload length plus 40). Ethernet padding and bytes of a
-truncated frame are therefore never payload. A packet without a parsed TCP or
-UDP header has no valid payload bytes.
+truncated frame are therefore never payload. A packet with a parse error, or
+without a parsed TCP or UDP header, has no valid payload bytes.
 
 The entropy estimator reads bit ``j`` of the payload as bit ``7 - (j mod 8)`` of
 payload byte ``j / 8``, so the bits of each byte are taken from the most
@@ -653,7 +653,11 @@ Bit      Field         Meaning
 6        IDLE          the empty and idle condition of TSCALE
 =======  ============  =====================================================
 
-IDLE falls in the cycle after a first beat is accepted, not in the same cycle.
+FLUSH_BUSY rises at the edge that ends the flush write, also when the walk
+must then wait for the sweep.
+
+The table counts as empty from reset, so IDLE is high during the sweep. IDLE
+falls in the cycle after a first beat is accepted, not in the same cycle.
 
 NODE
 ----
@@ -754,9 +758,9 @@ The update pipeline starts one operation every three cycles (160 million per
 second). With the scanner's guaranteed slot, packet capacity is at least 157.5
 Mpps against the 148.8 Mpps of 64-byte frames at 100 Gb/s, so such traffic is
 never stalled at the input, whatever its flows, outside the access phase of a
-TSCALE write. With all outputs ready, every
-verdict leaves within 64 cycles of the cycle its packet's first beat was
-accepted.
+TSCALE write. For every packet whose outputs are ready from its first beat
+until its verdict leaves, the verdict leaves within 64 cycles of the cycle its
+first beat was accepted.
 
 Policer and pacing engine
 =========================
