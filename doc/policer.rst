@@ -72,10 +72,15 @@ depends on its stream's valid input.
 Every frame accepted on ``s_pkt`` makes one record, formed at its last beat.
 Verdicts on ``s_vrd`` belong to the frames on ``s_pkt`` in order, one each,
 which is what ``kt_top`` produces. A verdict is accepted only when the record of
-its frame is complete and the engine can take the packet, so a verdict that
-arrives before its frame's last beat (a jumbo frame) waits on ``s_vrd``. A
-record waits for its verdict in a 32-entry queue. A first beat is accepted on
-``s_pkt`` only while fewer than 32 records are queued or being built.
+its frame is complete and the engine can take the packet. It is accepted at the
+earliest in the cycle after its frame's last beat, so a verdict that arrives
+before then (as for a jumbo frame) waits on ``s_vrd``.
+
+A record waits for its verdict in a 32-entry queue. A record being built or
+queued counts toward the 32 until the edge at which its verdict is accepted.
+After the sweep, a first beat is accepted on ``s_pkt`` whenever fewer than 32
+records are counted, the slice has room and no time step holds first beats,
+and only then.
 
 ``m_pvd`` carries exactly one extended verdict per frame, in frame order, one
 beat each, without TLAST. A packet takes its place in the pipeline only with
@@ -269,9 +274,11 @@ are held from the cycle after that. A first beat accepted in the cycle of the
 jump or the next has the new time but is metered in phase 1 against the old
 table, so its outcome can differ from serial application by whether the
 scrubber had visited its context. A time step detected while one is handled
-is counted and has no other effect. A jump into one of the first three cycles
-with ``rst_ni`` high is not a step, because the engine's reset synchronizer
-and the registered time input must both have filled.
+is counted and has no other effect. A step detected during the sweep after
+reset is counted, and that sweep stands for its handling, with ``STEP_BUSY``
+low. A jump into one of the first three cycles with ``rst_ni`` high is not a
+step, because the engine's reset synchronizer and the registered time input
+must both have filled.
 
 Extended verdict
 ----------------
@@ -464,6 +471,11 @@ Engine performance
 The pipeline starts one packet or scrub visit every three cycles. With a scrub
 visit forced after 63 packets, packet capacity is 157.5 Mpps against the 148.8
 Mpps of 64-byte frames at 100 Gb/s, so such traffic behind ``kt_top`` is never
-stalled, whatever its flows. With ``m_pvd`` ready, every extended verdict leaves
-within 16 cycles of the later of the acceptance of its verdict and the
-acceptance of its frame's last beat.
+stalled, whatever its flows. This relies on the cycles in which verdicts
+arrive. A verdict is taken in two of the three cycles of a slot, those in which
+``kt_top`` offers it. A verdict offered in the third waits one or two cycles,
+which ``IN_STALLS`` counts.
+
+For every packet with ``m_pvd`` ready from its first beat until its extended
+verdict leaves, the extended verdict leaves within 16 cycles of the later of
+the acceptance of its verdict and the acceptance of its frame's last beat.
