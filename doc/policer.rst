@@ -20,7 +20,8 @@ packets. The receive DMA drops or delays a packet from its extended verdict.
 The engine keeps 24,576 flow contexts of its own, keyed by its own hash of the
 packet, because ``kt_top`` replaces its entries under load and a flow must keep
 its meter debt when ``kt_top`` forgets it. The table is sized so that 16,384
-flows that all hold debt are each metered on a context of their own.
+flows in debt whose keys spread like random keys are each metered on a context
+of their own.
 
 Engine ports
 ------------
@@ -221,10 +222,12 @@ both sets and the tag share one entry, as in ``kt_top``.
 The 16 shared pairs, one per class, follow the same serial rule as the table.
 
 Only flows that hold debt keep a way, but a flow near its rate holds debt most
-of the time. With 16,384 such flows spread by the hash, two choices over 24,576
-ways leave essentially none of them on a shared pair. A flow that moves from
-the shared pair to a way starts new there and is not held behind the backlog it
-left on the shared pair.
+of the time. With 16,384 such flows whose keys spread like random keys, two
+choices over 24,576 ways leave essentially none of them on a shared pair. Keys
+that agree on bits 21:0 of the CRC-32 share both candidate sets, so a
+thirteenth flow in debt among them is metered on its class's shared pair. A
+flow that moves from the shared pair to a way starts new there and is not held
+behind the backlog it left on the shared pair.
 
 Scrubbing
 ---------

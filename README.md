@@ -17,7 +17,8 @@ first release of the engine) with the work done since toward release 1.2,
 which is not yet declared:
 
 - the engine's flow table is a two-choice table of 24,576 contexts, so that
-  16,384 flows in debt are each metered on their own context;
+  16,384 flows in debt whose keys spread like random keys are each metered on
+  their own context;
 - both register files sit on one shared APB completer, and every counter is
   64 bits wide (the counter maps have changed, the ID registers have not);
 - the classifier's entropy unit decodes its modes a stage earlier;
@@ -81,9 +82,10 @@ Policer and pacing engine (`kt_pol_top`):
 - 24,576 flow contexts of its own (two sub-tables of 2,048 sets x 6 ways on
   36 macros of 2,048 x 39). A flow has one candidate set in each sub-table,
   and a new flow goes to the set with fewer ways in debt, so 16,384 flows in
-  debt each keep a context of their own. Keys come through an instance of the
-  classifier's parser with the engine's own key and port modes, so a flow
-  keeps its meter debt when `kt_top` forgets it.
+  debt whose keys spread like random keys each keep a context of their own.
+  Keys come through an instance of the classifier's parser with the engine's
+  own key and port modes, so a flow keeps its meter debt when `kt_top`
+  forgets it.
 - Per class of the verdict: a GCRA policer (meter A), a peak policer or a
   pacer (meter B), two-rate three-colour marking, red marked or dropped, pace
   delay and pace-overflow drop for every delivered packet. 16 profiles written
