@@ -74,9 +74,10 @@ slice. Neither ready output depends on its stream's valid input.
 ``m_avd`` carries exactly one verdict per frame accepted on ``s_pkt``, in frame
 order, one beat each, without TLAST.
 
-Every frame makes one key, pushed into an 8-entry key FIFO. A first beat is
-accepted on ``s_pkt`` only while fewer than four keys are queued in the FIFO or
-being built by the parser, and while the slice has room. A beat inside a frame
+Every frame makes one key, pushed into an 8-entry key FIFO. From the second
+cycle after the internal reset is released, a first beat is accepted on
+``s_pkt`` whenever fewer than four keys are queued in the FIFO or being built
+by the parser and the slice has room, and only then. A beat inside a frame
 waits only for room in the slice.
 
 A key issues in the first cycle of a 3-cycle slot when the FIFO has a head, an
@@ -594,9 +595,10 @@ The driver compiles a list within half of each memory, so that a full rebuild
 fits beside the live program, and reports a list that does not fit (by depth,
 by the nodes of a level or by rule slots) without changing the live program.
 
-With ``m_avd`` and ``m_pkt`` ready, every verdict leaves at most 64 cycles
-after its frame's first beat is accepted, for any header stack the parser
-accepts, with keys queued ahead and a forced write slot. The budget is below.
+For every packet whose outputs (``m_avd`` and ``m_pkt``) are ready from its
+first beat until its verdict leaves, the verdict leaves at most 64 cycles after
+the first beat is accepted, for any header stack the parser accepts, with keys
+queued ahead and a forced write slot. The budget is below.
 Issue is cycle 0 of the lookup, T1 runs one cycle behind T0, and each level
 takes two cycles (the read, then the chunk select, shift, mask and OR that form
 the next address).
