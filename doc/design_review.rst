@@ -302,7 +302,8 @@ more cases (S1 to S7). S8 was added with the two-choice table.
      - moderate
      - Not fixed, and the specification states the limit. With two choices a
        flow reaches a shared pair only when all twelve ways of its two sets
-       hold debt, which 16,384 flows in debt do not cause.
+       hold debt, which 16,384 flows in debt whose keys spread like random
+       keys do not cause.
      - ``twelve_busy_ways`` (``make test-pol-pipe``, flows moving between
        ways and the shared pair against the reference)
    * - S5

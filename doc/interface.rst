@@ -317,8 +317,9 @@ operation every ``AGE_INTERVAL`` cycles. A request waits for a slot, and one
 still waiting when the next falls due is merged with it. Aging is off while
 ``AGE_INTERVAL`` is 0. When ``AGE_INTERVAL`` becomes non-zero again, aging goes
 on where it stopped. While aging is on, ``AGE_TIMEOUT`` plus one aging walk
-(8,192 x ``AGE_INTERVAL`` cycles) must stay below 2^32 time units, because a
-longer idle time wraps.
+(8,192 x ``AGE_INTERVAL`` cycles, longer when requests are merged or a flush
+pauses aging) must stay below 2^32 time units, because a longer idle time
+wraps.
 
 A flush command walks all pairs exactly once from pair 0 and ends when the
 last flush operation has taken effect, and ``STATUS.FLUSH_BUSY`` is high
