@@ -205,8 +205,8 @@ payload length and the number of bytes received from the payload start up to
 TLAST. The L4 payload length is the IP length minus the IP header length minus
 the L4 header length, clamped at zero (for IPv6 the IP header length is 40 and
 the IP length is the payload length plus 40). Ethernet padding and bytes of a
-truncated frame are therefore never payload. A packet without a parsed TCP or
-UDP header has no valid payload bytes.
+truncated frame are therefore never payload. A packet with a parse error, or
+without a parsed TCP or UDP header, has no valid payload bytes.
 
 The entropy estimator reads bit ``j`` of the payload as bit ``7 - (j mod 8)`` of
 payload byte ``j / 8``, so the bits of each byte are taken from the most
@@ -312,15 +312,22 @@ Scanner
 -------
 
 The scanner visits the 8,192 (set, way) pairs in order: set 0 ways 0 to 3, then
-set 1, and so on. Aging walks continuously, one operation every
-``AGE_INTERVAL`` cycles at most (aging is off while ``AGE_INTERVAL`` is 0). A
-flush command walks all pairs exactly once from pair 0 and ends when the last
-flush operation has taken effect, and ``STATUS.FLUSH_BUSY`` is high meanwhile.
-Aging is paused during a flush and resumes where it stopped. A flush command
-is ignored while a flush runs (the write gets PSLVERR). A flush written before
-the table sweep has ended starts its walk when the sweep ends. A flow that is
-flushed and inserted again by its next packet is not flushed a second time in
-the same walk.
+set 1, and so on. Aging walks the pairs continuously and requests one
+operation every ``AGE_INTERVAL`` cycles. A request waits for a slot, and one
+still waiting when the next falls due is merged with it. Aging is off while
+``AGE_INTERVAL`` is 0. When ``AGE_INTERVAL`` becomes non-zero again, aging goes
+on where it stopped. While aging is on, ``AGE_TIMEOUT`` plus one aging walk
+(8,192 x ``AGE_INTERVAL`` cycles, longer when requests are merged or a flush
+pauses aging) must stay below 2^32 time units, because a longer idle time
+wraps.
+
+A flush command walks all pairs exactly once from pair 0 and ends when the
+last flush operation has taken effect, and ``STATUS.FLUSH_BUSY`` is high
+meanwhile. Aging is paused during a flush and resumes where it stopped. A
+flush command is ignored while a flush runs (the write gets PSLVERR). A flush
+written before the table sweep has ended starts its walk when the sweep ends.
+A flow inserted again into a pair that the walk has not yet visited is flushed
+again there.
 
 A scanner operation takes an operation slot that no packet is waiting for.
 Once 63 packet operations have issued since the last scanner operation, a
@@ -481,7 +488,7 @@ Offset    Name           Access  Reset        Description
 0x008     ENT_THR        RW      0x00000000   entropy threshold, bits 15:0, Q0.16
 0x00C     TSCALE         RW      0x00000000   time scale s, bits 4:0
 0x010     AGE_TIMEOUT    RW      0xFFFFFFFF   aging timeout in time units
-0x014     AGE_INTERVAL   RW      0x00000000   cycles between aging operations,
+0x014     AGE_INTERVAL   RW      0x00000000   cycles between aging requests,
                                               0 turns aging off
 0x018     CMD            WO      n/a          commands, read as 0
 0x01C     STATUS         RO      see below    status
@@ -647,7 +654,11 @@ Bit      Field         Meaning
 6        IDLE          the empty and idle condition of TSCALE
 =======  ============  =====================================================
 
-IDLE falls in the cycle after a first beat is accepted, not in the same cycle.
+FLUSH_BUSY rises at the edge that ends the flush write, also when the walk
+must then wait for the sweep.
+
+The table counts as empty from reset, so IDLE is high during the sweep. IDLE
+falls in the cycle after a first beat is accepted, not in the same cycle.
 
 NODE
 ----
@@ -748,9 +759,9 @@ The update pipeline starts one operation every three cycles (160 million per
 second). With the scanner's guaranteed slot, packet capacity is at least 157.5
 Mpps against the 148.8 Mpps of 64-byte frames at 100 Gb/s, so such traffic is
 never stalled at the input, whatever its flows, outside the access phase of a
-TSCALE write. With all outputs ready, every
-verdict leaves within 64 cycles of the cycle its packet's first beat was
-accepted.
+TSCALE write. For every packet whose outputs are ready from its first beat
+until its verdict leaves, the verdict leaves within 64 cycles of the cycle its
+first beat was accepted.
 
 Policer and pacing engine
 =========================
