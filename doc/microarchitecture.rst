@@ -266,6 +266,27 @@ finds its pending register full and for a COMMIT that waits for older
 lookups, ``write_only_i`` for its staging words, and a counter bank of its
 own.
 
+Reset distribution
+==================
+
+Each block has one two-flop synchronizer, ``kt_rst_sync``, and its second flop
+drives the asynchronous clear or set of every reset flop in the block, so the
+whole block leaves reset at one clock edge. The synchronized reset is a single
+net in the RTL and in the synthesized netlist, because synthesis leaves reset
+nets to layout. Placement buffers it.
+
+* ``rst_ni`` itself reaches only the synchronizer. It is asynchronous to
+  ``clk_i``, so the constraints cut its paths.
+* Recovery and removal of the synchronized reset are timed like any data path,
+  at the slow and fast corners. ``make synth`` takes each block's flat netlist
+  through placement and the clock tree for this check, since the synthesis
+  timer neither buffers the net nor times removal.
+* A unit laid out alone sees the synchronized reset at its ``rst_ni`` port,
+  with the budget of every other input (5 % to 30 % of the period after the
+  clock edge at its registers).
+* The layout cuts recovery and removal until the clock tree is built, because
+  the net is unbuffered before placement and its delay means nothing there.
+
 Storage
 =======
 
