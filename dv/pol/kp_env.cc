@@ -97,6 +97,8 @@ struct ApbPort {
     uint32_t data = 0;
     uint8_t strb = 0xF;
     uint8_t prot = 0;
+    bool data_free = false;  // read whose PWDATA changes at the access phase
+    uint32_t access_data = 0;
   };
   std::deque<Op> queue;
   Op op;
@@ -109,6 +111,13 @@ struct ApbPort {
     queue.push_back({handle, write, addr, data, strb});
     return handle;
   }
+  unsigned post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data) {
+    const unsigned handle = post(false, addr, setup_data, 0);
+    queue.back().data_free = true;
+    queue.back().access_data = access_data;
+    return handle;
+  }
+  uint32_t wdata() const { return state == State::access && op.data_free ? op.access_data : op.data; }
   bool idle() const { return queue.empty() && state == State::idle; }
   void abort(uint64_t cycle) {
     if (state != State::idle) results[op.handle] = {0, true, cycle, true};
@@ -259,6 +268,9 @@ bool Env::traffic_idle() const {
 unsigned Env::post(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
   return engine_apb_->post(write, addr, data, strb);
 }
+unsigned Env::post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data) {
+  return engine_apb_->post_read(addr, setup_data, access_data);
+}
 bool Env::posted_done(unsigned handle) const { return engine_apb_->results[handle].done; }
 ApbResult Env::posted(unsigned handle) const { return engine_apb_->results[handle]; }
 bool Env::apb_idle() const { return engine_apb_->idle(); }
@@ -362,8 +374,9 @@ void Env::apb_drive(ApbPort &port) {
   if (port.state == ApbPort::State::idle && !port.queue.empty() && rst_n_) {
     port.op = port.queue.front();
     port.queue.pop_front();
-    // Unused write data and the protection bits are random but held for the transfer
-    if (!port.op.write) {
+    // Unused write data and the protection bits are random but held for the
+    // transfer, unless the read brought data of its own
+    if (!port.op.write && !port.op.data_free) {
       port.op.data = uint32_t(rng_());
       port.op.strb = 0;
     }
@@ -429,7 +442,7 @@ void Env::drive() {
   dut.e_penable_i = e.state == ApbPort::State::access;
   dut.e_paddr_i = e.state == ApbPort::State::idle ? uint16_t(rng_() & 0xFFF) : e.op.addr;
   dut.e_pwrite_i = e.state == ApbPort::State::idle ? (rng_() & 1) : e.op.write;
-  dut.e_pwdata_i = e.state == ApbPort::State::idle ? uint32_t(rng_()) : e.op.data;
+  dut.e_pwdata_i = e.state == ApbPort::State::idle ? uint32_t(rng_()) : e.wdata();
   dut.e_pstrb_i = e.state == ApbPort::State::idle ? (rng_() & 0xF) : e.op.strb;
   dut.e_pprot_i = e.state == ApbPort::State::idle ? (rng_() & 7) : e.op.prot;
   const ApbPort &t = *top_apb_;

@@ -150,6 +150,8 @@ class Env : public harness::Log {
   uint32_t read(uint16_t addr);
   bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
   unsigned post(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xF);
+  // Read with PSTRB 0 and PWDATA changed from setup_data to access_data
+  unsigned post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data);
   bool posted_done(unsigned handle) const;
   ApbResult posted(unsigned handle) const;
   bool apb_idle() const;
