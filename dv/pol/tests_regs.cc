@@ -137,6 +137,47 @@ KP_TEST(regs, regs_counter_preset) {
   finish_checks(env);
 }
 
+// Reads whose PWDATA changes between the setup and access phases, with PSTRB
+// 0. APB4 drives PWDATA for writes only, so each read must still end in its
+// first access cycle with the register's value.
+KP_TEST(regs, apb_read_data_free) {
+  setup(env, false);
+  std::mt19937_64 &rng = env.rng();
+  auto read_free = [&](const char *name, uint16_t addr, uint32_t want) {
+    env.wait_until([&] { return env.apb_idle(); }, 100, "the APB port to go idle");
+    const uint64_t setup_cycle = env.cycle();
+    const unsigned handle = env.post_read(addr, 0x12345678, 0x9ABCDEF0);
+    env.wait_until([&] { return env.posted_done(handle); }, 100, "a read with free PWDATA");
+    const ApbResult result = env.posted(handle);
+    env.expect(result.cycle == setup_cycle + 1, "%s read: setup in cycle %llu, PREADY in cycle %llu", name,
+               (unsigned long long)setup_cycle, (unsigned long long)result.cycle);
+    env.expect(!result.slverr, "%s read got PSLVERR", name);
+    env.expect(result.data == want, "%s read 0x%08x, want 0x%08x", name, result.data, want);
+  };
+
+  // CTRL
+  env.expect(!env.write(kRegCtrl, 3), "CTRL write got PSLVERR");
+  read_free("CTRL", kRegCtrl, 3);
+  env.expect(env.read(kRegCtrl) == 3, "CTRL changed by a read");
+  env.expect(!env.write(kRegCtrl, 0), "CTRL write got PSLVERR");
+
+  // STATUS: sweep done and no time step
+  read_free("STATUS", kRegStatus, kStatusInitDone);
+
+  // PVD_OUT across the carry into its high word
+  const uint64_t preset = 0x00000003FFFFFFFEull;
+  const unsigned frames = 4;
+  env.expect(!env.write(kRegPvdOut + kCounterHigh, uint32_t(preset >> 32)), "PVD_OUT high word write refused");
+  env.expect(!env.write(kRegPvdOut, uint32_t(preset)), "PVD_OUT low word write refused");
+  for (unsigned i = 0; i < frames; ++i) env.send(frame_of(class_flow(1, i), 64 + 100 * i), verdict_word(rng, 1));
+  env.drain();
+  const uint64_t count = env.model().counter(kPvdOut);
+  env.expect(count == preset + frames, "model PVD_OUT 0x%016llx after %u frames", (unsigned long long)count, frames);
+  read_free("PVD_OUT low word", kRegPvdOut, uint32_t(count));
+  read_free("PVD_OUT high word", kRegPvdOut + kCounterHigh, uint32_t(count >> 32));
+  finish_checks(env);
+}
+
 // PVD_OUT cleared (high word, then low word) with one extended verdict sent
 // in each cycle from five before to one after the low-word write's access
 // phase, then preset to 0xFFFFFFFF with an extended verdict whose increment
