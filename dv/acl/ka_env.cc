@@ -97,6 +97,8 @@ struct ApbPort {
     uint8_t strb = 0xF;
     uint8_t prot = 0;
     uint64_t start = 0;
+    bool read_data_given = false;  // data and access_data set by the test
+    uint32_t access_data = 0;
   };
   std::deque<Op> queue;
   Op op;
@@ -107,6 +109,12 @@ struct ApbPort {
     const unsigned handle = next_handle++;
     results.push_back({});
     queue.push_back({handle, write, addr, data, strb});
+    return handle;
+  }
+  unsigned post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data) {
+    const unsigned handle = post(false, addr, setup_data, 0);
+    queue.back().read_data_given = true;
+    queue.back().access_data = access_data;
     return handle;
   }
   bool idle() const { return queue.empty() && state == State::idle; }
@@ -218,6 +226,9 @@ bool Env::traffic_idle() const { return source_.idle() && !in_frame_ && expected
 
 // APB
 unsigned Env::post(bool write, uint16_t addr, uint32_t data, uint8_t strb) { return apb_->post(write, addr, data, strb); }
+unsigned Env::post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data) {
+  return apb_->post_read(addr, setup_data, access_data);
+}
 bool Env::posted_done(unsigned handle) const { return apb_->results[handle].done; }
 ApbResult Env::posted(unsigned handle) const { return apb_->results[handle]; }
 bool Env::apb_idle() const { return apb_->idle(); }
@@ -509,7 +520,7 @@ void Env::drive() {
   if (apb.state == ApbPort::State::idle && !apb.queue.empty() && rst_n_) {
     apb.op = apb.queue.front();
     apb.queue.pop_front();
-    if (!apb.op.write) {
+    if (!apb.op.write && !apb.op.read_data_given) {
       apb.op.data = uint32_t(rng_());
       apb.op.strb = 0;
     }
@@ -522,7 +533,8 @@ void Env::drive() {
   dut.penable_i = apb.state == ApbPort::State::access;
   dut.paddr_i = idle ? uint16_t(rng_() & 0xFFF) : apb.op.addr;
   dut.pwrite_i = idle ? (rng_() & 1) : apb.op.write;
-  dut.pwdata_i = idle ? uint32_t(rng_()) : apb.op.data;
+  const bool given_access = apb.op.read_data_given && apb.state == ApbPort::State::access;
+  dut.pwdata_i = idle ? uint32_t(rng_()) : given_access ? apb.op.access_data : apb.op.data;
   dut.pstrb_i = idle ? (rng_() & 0xF) : apb.op.strb;
   dut.pprot_i = idle ? (rng_() & 7) : apb.op.prot;
 }

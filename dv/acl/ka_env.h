@@ -126,6 +126,8 @@ class Env : public harness::Log {
 
   // APB
   unsigned post(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xF);
+  // Read that drives setup_data in its setup phase and access_data in its access phase
+  unsigned post_read(uint16_t addr, uint32_t setup_data, uint32_t access_data);
   bool posted_done(unsigned handle) const;
   ApbResult posted(unsigned handle) const;
   bool apb_idle() const;
@@ -151,6 +153,7 @@ class Env : public harness::Log {
   void load(const ka::build::Built &built, const ka::Program &program);
   const ka::Image &image() const { return image_; }
   uint64_t commits() const { return generations_.commits(); }
+  const ka::Generations &generations() const { return generations_; }
   // Wait until STATUS shows OLD_LIVE clear, so that rows of the retired program may be reused
   void wait_old_retired();
 
