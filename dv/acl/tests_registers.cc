@@ -273,6 +273,69 @@ KA_TEST(registers, acl_unprogrammed) {
   env.check_counters();
 }
 
+namespace {
+
+// PWDATA 0x12345678 in the setup phase and 0x9ABCDEF0 in the access phase,
+// PSTRB 0 in both. A read must complete in its first access cycle.
+uint32_t read_data_free(Env &env, uint16_t addr, const char *name) {
+  const unsigned handle = env.post_read(addr, 0x12345678u, 0x9ABCDEF0u);
+  env.wait_until([&] { return env.posted_done(handle); }, 400, name);
+  const ApbResult result = env.posted(handle);
+  env.expect(result.done && result.cycle == result.start + 1, "%s read took %llu cycles, want 2", name,
+             (unsigned long long)(result.cycle - result.start + 1));
+  env.expect(!result.slverr, "%s read got PSLVERR", name);
+  return result.data;
+}
+
+}  // namespace
+
+// READS WITH PWDATA CHANGING BETWEEN PHASES
+KA_TEST(registers, acl_apb_read_data_free) {
+  std::mt19937_64 &rng = env.rng();
+
+  // CTRL after an ordinary write
+  env.set_port_mode(true);
+  const uint32_t ctrl = read_data_free(env, KA_REG_CTRL, "CTRL");
+  env.expect(ctrl == KA_CTRL_PORT_MODE_MASK, "CTRL reads 0x%08x, written 0x%08x", ctrl, KA_CTRL_PORT_MODE_MASK);
+  const uint32_t again = env.read(KA_REG_CTRL);
+  env.expect(again == KA_CTRL_PORT_MODE_MASK, "CTRL reads 0x%08x after a read with PWDATA 0x9ABCDEF0", again);
+
+  // STATUS after the first commit, with no traffic and no row pending
+  ka::Rule permit;
+  permit.action = 7;
+  permit.rule_id = 99;
+  permit.versions = ka::kVersionIpv4;
+  const ka::Program program = program_of({permit}, {1, 2, 3});
+  env.load(ka::build::root_leaf(program.rules, 5), program);
+  const ka::Generations &model = env.generations();
+  const uint32_t want_status =
+      (model.programmed() ? KA_STATUS_PROGRAMMED : 0u) | uint32_t(model.current()) << KA_STATUS_GENERATION_SHIFT;
+  const uint32_t status = read_data_free(env, KA_REG_STATUS, "STATUS");
+  env.expect(status == want_status, "STATUS reads 0x%08x, model 0x%08x", status, want_status);
+
+  // VERDICTS low word, then the latch
+  run(env, small_frames(rng, 40));
+  const uint64_t verdicts = env.verdicts_seen();
+  const uint32_t low = read_data_free(env, uint16_t(KA_REG_COUNTER_LO(KA_CNT_VERDICTS)), "VERDICTS low word");
+  const uint32_t high = read_data_free(env, uint16_t(KA_REG_COUNTER_HI(KA_CNT_VERDICTS)), "VERDICTS high word");
+  env.expect((uint64_t(high) << 32 | low) == verdicts, "VERDICTS reads 0x%08x_%08x, model %llu", high, low,
+             (unsigned long long)verdicts);
+  env.check_counters();
+
+  // The same with a high word other than 0: a preset of 0x1_FFFFFFF0 and 32
+  // verdicts carry the count across bit 32
+  const uint64_t preset = 0x1FFFFFFF0ull;
+  env.expect(!env.write(uint16_t(KA_REG_COUNTER_HI(KA_CNT_VERDICTS)), uint32_t(preset >> 32)), "VERDICTS high write");
+  env.expect(!env.write(uint16_t(KA_REG_COUNTER_LO(KA_CNT_VERDICTS)), uint32_t(preset)), "VERDICTS low write");
+  const uint64_t before = env.verdicts_seen();
+  run(env, small_frames(rng, 32));
+  const uint64_t carried = preset + (env.verdicts_seen() - before);
+  const uint32_t carried_low = read_data_free(env, uint16_t(KA_REG_COUNTER_LO(KA_CNT_VERDICTS)), "VERDICTS low word");
+  const uint32_t carried_high = read_data_free(env, uint16_t(KA_REG_COUNTER_HI(KA_CNT_VERDICTS)), "VERDICTS high word");
+  env.expect((uint64_t(carried_high) << 32 | carried_low) == carried, "VERDICTS reads 0x%08x_%08x after the preset, "
+             "want 0x%llx", carried_high, carried_low, (unsigned long long)carried);
+}
+
 }  // namespace ka_tb
 
 namespace ka_tb {
