@@ -222,7 +222,13 @@ void Env::drive_inputs() {
     apb_op_ = apb_queue_.front();
     apb_queue_.pop_front();
     apb_op_.prot = rng_() & 7;
-    if (!apb_op_.write) apb_op_.data = uint32_t(rng_());
+
+    // A read with given PWDATA still takes its draw, so the random stream
+    // runs on as it would after a plain read
+    if (!apb_op_.write) {
+      const uint32_t drawn = uint32_t(rng_());
+      if (!apb_op_.given_pwdata) apb_op_.data = drawn;
+    }
     apb_state_ = ApbState::setup;
     apb_waits_ = 0;
   }
@@ -238,7 +244,7 @@ void Env::drive_inputs() {
     dut.penable_i = apb_state_ == ApbState::access;
     dut.paddr_i = apb_op_.addr;
     dut.pwrite_i = apb_op_.write;
-    dut.pwdata_i = apb_op_.data;
+    dut.pwdata_i = apb_state_ == ApbState::access && apb_op_.given_pwdata ? apb_op_.access_pwdata : apb_op_.data;
     dut.pstrb_i = apb_op_.write ? apb_op_.strb : 0;
   }
   dut.pprot_i = apb_state_ == ApbState::idle ? (rng_() & 7) : apb_op_.prot;
@@ -426,6 +432,13 @@ unsigned Env::apb_post(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
   return handle;
 }
 
+unsigned Env::apb_post_read(uint16_t addr, uint32_t setup_pwdata, uint32_t access_pwdata) {
+  const unsigned handle = apb_post(false, addr, setup_pwdata);
+  apb_queue_.back().given_pwdata = true;
+  apb_queue_.back().access_pwdata = access_pwdata;
+  return handle;
+}
+
 bool Env::apb_done(unsigned handle) const {
   return handle < apb_results_.size() && apb_results_[handle].has_value();
 }
@@ -463,6 +476,13 @@ void Env::on_apb_complete() {
 
 Env::ApbResult Env::read_full(uint16_t addr) {
   const unsigned handle = apb_post(false, addr);
+  wait_until([&] { return apb_done(handle); }, 1000, "an APB read");
+  if (!apb_done(handle)) throw Abort{"APB read never completed"};
+  return apb_result(handle);
+}
+
+Env::ApbResult Env::read_with_pwdata(uint16_t addr, uint32_t setup_pwdata, uint32_t access_pwdata) {
+  const unsigned handle = apb_post_read(addr, setup_pwdata, access_pwdata);
   wait_until([&] { return apb_done(handle); }, 1000, "an APB read");
   if (!apb_done(handle)) throw Abort{"APB read never completed"};
   return apb_result(handle);

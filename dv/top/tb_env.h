@@ -179,9 +179,13 @@ class Env : public harness::Log {
   bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);  // returns PSLVERR
   ApbResult read_full(uint16_t addr);
   ApbResult write_full(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  // Read that drives PWDATA with one value in its setup phase and another in
+  // its access phase, as APB4 allows for reads
+  ApbResult read_with_pwdata(uint16_t addr, uint32_t setup_pwdata, uint32_t access_pwdata);
   // Non-blocking: the access starts with a setup phase in the next cycle
   // that steps, so its access phase completes one cycle later.
   unsigned apb_post(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xF);
+  unsigned apb_post_read(uint16_t addr, uint32_t setup_pwdata, uint32_t access_pwdata);
   bool apb_done(unsigned handle) const;
   ApbResult apb_result(unsigned handle) const;
   bool apb_idle() const { return apb_queue_.empty() && apb_state_ == ApbState::idle; }
@@ -218,6 +222,8 @@ class Env : public harness::Log {
     uint32_t data = 0;
     uint8_t strb = 0xF;
     uint8_t prot = 0;
+    bool given_pwdata = false;   // read with PWDATA set for each phase
+    uint32_t access_pwdata = 0;  // PWDATA of its access phase
   };
   struct SentBeat {
     std::array<uint32_t, 8> data{};

@@ -360,6 +360,43 @@ TB_TEST(registers, regs_unaligned) {
   env.expect(!(env.status() & kFlushBusy), "a refused CMD write started a flush");
 }
 
+// Reads whose PWDATA changes from the setup to the access phase. APB4 gives
+// PWDATA no meaning on a read, so the completer must answer as usual.
+TB_TEST(registers, apb_read_data_free) {
+  env.set_watchdog(100000);
+  constexpr uint32_t kSetupPwdata = 0x12345678;
+  constexpr uint32_t kAccessPwdata = 0x9ABCDEF0;
+  auto check_read = [&](uint16_t addr, uint32_t want, const char *name) {
+    const Env::ApbResult result = env.read_with_pwdata(addr, kSetupPwdata, kAccessPwdata);
+    env.expect(result.waits == 0, "%s read took %u wait states", name, result.waits);
+    env.expect(!result.slverr, "%s read got PSLVERR", name);
+    env.expect(result.data == want, "%s read 0x%08x, expected 0x%08x", name, result.data, want);
+  };
+
+  // STATUS of an empty, idle block after the sweep
+  env.wait_sweep();
+  env.step(8);
+  check_read(kStatus, kInitDone | kIdle, "STATUS");
+
+  // CTRL after an ordinary write
+  const uint32_t ctrl = ctrl_value(1, 0, 2, 5, 12);
+  env.expect(!env.write(kCtrl, ctrl), "CTRL write 0x%08x got PSLVERR", ctrl);
+  check_read(kCtrl, ctrl, "CTRL");
+
+  // RX_PKTS preset below a carry, then counted up across it by traffic
+  const uint64_t preset = 0x00000007FFFFFFF8ull;
+  env.expect(!env.write(kRxPkts + kCounterHigh, uint32_t(preset >> 32)), "RX_PKTS high word write refused");
+  env.expect(!env.write(kRxPkts, uint32_t(preset)), "RX_PKTS low word write refused");
+  const std::vector<Frame> frames = slice(env.pcap("random_flows"), 0, 20);
+  run(env, frames);
+  env.expect(env.packets_accepted() == frames.size(), "%llu packets accepted, %zu sent",
+             (unsigned long long)env.packets_accepted(), frames.size());
+  const uint64_t count = preset + env.packets_accepted();
+  check_read(kRxPkts, uint32_t(count), "RX_PKTS low word");
+  check_read(kRxPkts + kCounterHigh, uint32_t(count >> 32), "RX_PKTS high word");
+  read_all_counters(env);
+}
+
 TB_TEST(registers, regs_tscale) {
   env.set_watchdog(300000);
   start(env);
