@@ -370,6 +370,30 @@ module tb_apb_completer;
     check(err, $sformatf("read 0x%03h not refused", a));
   endtask
 
+  // APB4 gives PWDATA no meaning on a read, so it may change between the
+  // phases and the read must still complete at once with its data
+  task automatic test_read_data_free();
+    logic [31:0] data;
+    bit          err;
+    $display("reads with PWDATA changing");
+    wr_is(PLAIN, 32'h0F1E_2D3C, 1'b0);
+    apb_read_pwdata(PLAIN, 32'h1234_5678, 32'h9ABC_DEF0, data, err);
+    check(!err && data === 32'h0F1E_2D3C && waited == 0, $sformatf(
+          "plain read with PWDATA changing: 0x%08h, pslverr %0b, %0d waits", data, err, waited));
+    apb_read_pwdata(CONST, 32'h1234_5678, 32'h9ABC_DEF0, data, err);
+    check(!err && data === ConstValue && waited == 0, $sformatf(
+          "constant read with PWDATA changing: 0x%08h, pslverr %0b, %0d waits", data, err, waited));
+
+    // Counter pair, low word first
+    preset(2, 64'h0000_0006_8000_0001);
+    apb_read_pwdata(low_word(2), 32'h1234_5678, 32'h9ABC_DEF0, data, err);
+    check(!err && data === 32'h8000_0001 && waited == 0, $sformatf(
+          "low word read with PWDATA changing: 0x%08h, pslverr %0b, %0d waits", data, err, waited));
+    apb_read_pwdata(high_word(2), 32'h1234_5678, 32'h9ABC_DEF0, data, err);
+    check(!err && data === 32'h0000_0006 && waited == 0, $sformatf(
+          "high word read with PWDATA changing: 0x%08h, pslverr %0b, %0d waits", data, err, waited));
+  endtask
+
   task automatic test_hold();
     $display("held accesses");
     for (int h = 0; h <= MaxHold; h++) begin
@@ -571,6 +595,7 @@ module tb_apb_completer;
     rst_n = 1'b1;
     test_reset_values();
     test_decode();
+    test_read_data_free();
     test_hold();
     test_counter_rules();
     test_random();

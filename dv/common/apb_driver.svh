@@ -31,15 +31,31 @@
   // Called 1 ns after an edge, returns 1 ns after the edge that ends the access
   task automatic apb(input logic [11:0] a, input bit wr, input logic [31:0] d,
                      input logic [3:0] strb, output logic [31:0] rd, output bit err);
+    apb_phases(a, wr, d, strb, wr ? d : 32'h0, wr ? d : 32'h0, rd, err);
+  endtask
+
+  // Read that drives PWDATA with one value in the setup phase and another in
+  // the access phase, as APB4 allows for reads
+  task automatic apb_read_pwdata(input logic [11:0] a, input logic [31:0] setup_pwdata,
+                                 input logic [31:0] access_pwdata, output logic [31:0] rd,
+                                 output bit err);
+    apb_phases(a, 1'b0, '0, 4'h0, setup_pwdata, access_pwdata, rd, err);
+  endtask
+
+  task automatic apb_phases(input logic [11:0] a, input bit wr, input logic [31:0] d,
+                            input logic [3:0] strb, input logic [31:0] setup_pwdata,
+                            input logic [31:0] access_pwdata, output logic [31:0] rd,
+                            output bit err);
     bit e_err;
     paddr   = a;
     pwrite  = wr;
-    pwdata  = wr ? d : 32'h0;
+    pwdata  = setup_pwdata;
     pstrb   = wr ? strb : 4'h0;
     psel    = 1'b1;
     penable = 1'b0;
     step();
     penable = 1'b1;
+    pwdata  = access_pwdata;
     forever begin
       #7;
       if (pready === 1'b1) break;
