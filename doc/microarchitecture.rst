@@ -275,8 +275,10 @@ whole block leaves reset at one clock edge. The synchronized reset is a single
 net in the RTL and in the synthesized netlist, because synthesis leaves reset
 nets to layout. Placement buffers it.
 
-* ``rst_ni`` itself reaches only the synchronizer. It is asynchronous to
-  ``clk_i``, so the constraints cut its paths.
+* ``rst_ni`` itself reaches only the synchronizer. The constraints give it
+  the budget of every input, which its paths into the synchronizer meet. An
+  integrator whose reset is asynchronous to ``clk_i`` may cut these two paths,
+  because the second flop resolves the release.
 * Recovery and removal of the synchronized reset are timed like any data path,
   at the slow and fast corners. ``make synth`` takes each block's flat netlist
   through placement and the clock tree for this check, since the synthesis

@@ -19,14 +19,10 @@ set_output_delay -clock clk_i -reference_pin $reference -max $io_max [all_output
 set_output_delay -clock clk_i -reference_pin $reference -min $io_min [all_outputs]
 
 # RESET
-# In a block, rst_ni reaches only the two flops of the reset synchronizer.
-# It is asynchronous to clk_i there, and the second flop resolves its
-# release, so its paths are cut. The synchronized reset is timed like data,
-# by recovery and removal at every asynchronous pin. In a unit laid out
-# alone, rst_ni stands for that synchronized reset and keeps the port budget.
-if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
-  set_false_path -from [get_ports rst_ni]
-}
+# Recovery and removal at the asynchronous pins are timed like data. rst_ni
+# keeps the budget of every input. In a block it reaches only the reset
+# synchronizer, and in a unit laid out alone it stands for the synchronized
+# reset that the block distributes.
 
 # DESIGN RULES
 # Nets past 16 readers are buffered as early as synthesis, so that paths
