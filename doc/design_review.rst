@@ -578,3 +578,44 @@ with them:
   holes of ``kt_top``'s map
 * a held counter access, which neither block asks for, so only the
   completer's own testbench reaches it
+
+Faults found after layout
+=========================
+
+Two faults came to light in all three blocks after they had been laid out.
+Each case below has a test or a run that failed, or could not be made,
+before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 9 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C3
+     - After reset, an APB read of STATUS with PSTRB 0 and PWDATA 0x12345678
+       in the setup phase and 0x9ABCDEF0 in the access phase. APB4 leaves
+       PWDATA free on reads, but the completer's assertion held PWDATA and
+       PSTRB stable in every access phase and stopped the simulation,
+       although the read data was right.
+     - moderate
+     - The stability checks of PWDATA and PSTRB apply to writes only.
+     - ``apb_read_data_free`` in ``make test-top`` and ``make test-pol``,
+       ``acl_apb_read_data_free`` in ``make test-acl``, and the read step
+       of ``make test-apb``
+   * - T1
+     - A CTRL write held over reset completes in the first cycle after the
+       internal reset is released. The constraints cut recovery and removal
+       at every asynchronous pin, so the net from the synchronizer to some
+       4,000 reset flops was timed at no corner, and a late release could
+       lose the write or leave the flop metastable.
+     - serious
+     - The constraints time recovery and removal everywhere. The layout cuts
+       them only before the clock tree, while the net is still unbuffered.
+       ``make synth`` times every reset pin of each block after placement
+       and the clock tree, at both corners.
+     - ``make synth`` (reset release of each block, failing on a negative
+       or missing slack or an untimed reset pin) and ``make pnr``

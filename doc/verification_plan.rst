@@ -220,6 +220,12 @@ Registers, backpressure and reset
        low-word preset of 0xFFFFFFFF with the verdict's increment landing at
        the write's edge (lost) and at the next (carried into the high word),
        and ``RX_PKTS`` cleared around a first beat in the same way.
+   * - ``apb_read_data_free``
+     - Reads of STATUS, CTRL and both words of ``RX_PKTS`` (preset to carry
+       into the high word) with PWDATA 0x12345678 in the setup phase,
+       0x9ABCDEF0 in the access phase and PSTRB 0. Each read must end in its
+       first access cycle without PSLVERR and return the expected word, and
+       no assertion may fire.
    * - ``bp_pkt``, ``bp_vrd``, ``bp_exp``, ``bp_all``, ``bp_random``
      - Each output held in long stalls, all three together, and random
        ready, with aging, evictions and keep faults in the traffic.
@@ -297,7 +303,9 @@ Verilator (``make test-<unit>-vl``).
        phases of 0 to 6 cycles, PSLVERR for unmapped, read-only and
        write-only words, refused writes and partial strobes, the counter
        rules of the specification, reset with an access held over it, and
-       random accesses under random increments.
+       random accesses under random increments. Reads whose PWDATA changes
+       between the setup and access phases must pass the completer's
+       assertions.
 
 Formal and model checking
 =========================
@@ -624,6 +632,10 @@ Engine tests by feature
      - The clear and preset cases of ``counter_clear_near_event`` of
        ``make test-top``, on ``PVD_OUT`` with its port events landing at
        edge t + 2.
+   * - ``apb_read_data_free``
+     - CTRL after a known write, STATUS after the sweep and both words of
+       ``PVD_OUT`` (preset to carry into the high word), each read with
+       PWDATA changing between the setup and access phases and PSTRB 0.
    * - ``random_direct``, ``chain_random``
      - Random traffic, classes, backpressure, writes and resets in mid-traffic,
        driven directly and behind ``kt_top``.
@@ -925,6 +937,11 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
    * - ``acl_apb_after_reset``
      - An access whose setup phase is the first cycle after reset, held
        until the internal reset is released and then served.
+   * - ``acl_apb_read_data_free``
+     - CTRL after a known write, STATUS after a commit and both words of
+       ``VERDICTS``, once as counted and once preset to carry into the high
+       word, each read with PWDATA changing between the setup and access
+       phases and PSTRB 0.
    * - ``acl_counters``, ``acl_counters_in_traffic``
      - Counts against the verdicts seen, counter writes and the latched
        high word, and low words read back to back under traffic. In every
