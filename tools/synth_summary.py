@@ -551,7 +551,6 @@ def engine_lines(engine, top):
 # RESET RELEASE
 # ---------------------------------------------------------------------------
 RESET_CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("recovery", "removal")]
-RESET_SYNC = "u_rst_sync."
 
 
 def reset_figures(folder, top):
@@ -561,9 +560,12 @@ def reset_figures(folder, top):
     for number, line in enumerate(read(path).splitlines(), 1):
         if match := re.fullmatch(r"reset_pins (\d+)", line):
             figures["pins"] = int(match.group(1))
-        elif match := re.fullmatch(r"(recovery|removal) (WC|BC) endpoints (\d+) wns (\S+)", line):
-            figures[(match.group(1), match.group(2))] = (int(match.group(3)),
-                                                          float(match.group(4)))
+        elif match := re.fullmatch(r"(recovery|removal) (WC|BC) endpoints (\d+) wns (-?\d+\.\d+)",
+                                   line):
+            key = (match.group(1), match.group(2))
+            if key in figures:
+                raise Missing(f"{key[0]} at {key[1]} twice in {path}")
+            figures[key] = (int(match.group(3)), float(match.group(4)))
         elif match := re.fullmatch(r"untimed (recovery|removal) (WC|BC) (\S+)", line):
             figures["untimed"][(match.group(1), match.group(2))].append(match.group(3))
         else:
@@ -740,8 +742,6 @@ def main():
               f"as products, none expected")
         check(acl["latches"] == 0, f"ACL: {acl['latches']} latches")
         check(acl["estimate"] >= 0, f"ACL: estimate of the layout {acl['estimate']:+d} ps")
-    # Only the synchronizer's own pins may go untimed, because their paths
-    # from rst_ni are cut.
     for top_name, figures in resets.items():
         for check_name, corner in RESET_CHECKS:
             key = (check_name, corner)
@@ -752,9 +752,7 @@ def main():
             check(slack >= 0, f"{top_name}: worst {check_name} slack at {corner} {slack:+.1f} ps "
                   f"over {endpoints} reset pins")
             untimed = figures["untimed"][key]
-            stray = [pin for pin in untimed if not pin.startswith(RESET_SYNC)]
-            check(not stray and endpoints + len(untimed) == figures["pins"]
-                  and endpoints >= figures["pins"] - 2,
+            check(not untimed and endpoints == figures["pins"],
                   f"{top_name}: {endpoints} of {figures['pins']} reset pins timed for "
                   f"{check_name} at {corner}, untimed: {', '.join(untimed) or 'none'}")
     say()
