@@ -24,7 +24,10 @@ which is not yet declared:
 - the classifier's entropy unit decodes its modes a stage earlier;
 - the parser has a full-key build for the ACL;
 - the ACL `kt_acl_top` is new, with every unit in RTL and tested, its driver
-  in `sw/`, and the known issues listed below.
+  in `sw/`, and the known issues listed below;
+- the constraints time the release of each block's reset at every reset pin,
+  and `make synth` checks recovery and removal at both corners on each block
+  taken through placement and its clock tree.
 
 ```
  s_axis ─► kt_rx_parser ──────────────────────────────────────► m_pkt ──► s_pkt ─► kt_pol_join ──► m_pkt ──► s_pkt ─► kt_acl_key ──► m_pkt
@@ -121,7 +124,9 @@ Prefix and range ACL (`kt_acl_top`, not yet released):
   `sw/kt_acl_regs.h`. The ID register reads 0x4B410102.
 
 All three blocks share one APB completer. Their counters are 64 bits wide,
-read low word first through a latch and preset high word first.
+read low word first through a latch and preset high word first. Each block
+leaves reset at one clock edge, two cycles after `rst_ni` rises, through one
+synchronizer whose output net is timed for recovery and removal.
 
 The interface specification is `doc/interface.rst`, which includes the
 engine's part (`doc/policer.rst`) and the ACL's (`doc/acl.rst`). The
@@ -178,8 +183,9 @@ Other targets, outside CI: `make test-targets`, `make pol-targets` and
 each kind compiled against the memories), `make test-pcap` and
 `make acl-pcap` (tshark and NumPy cross-checks; `.ci/run` installs tshark),
 `make model` (Murphi), `make formal-acl`, `make synth`, `make pnr`,
-`make gate-test` and `make gate-reset-x`. The tool behind each step is named
-in `tools/README.rst`.
+`make gate-test` and `make gate-reset-x`. `make synth` also takes each
+block's flat netlist through placement and the clock tree to time its reset
+release. The tool behind each step is named in `tools/README.rst`.
 
 ## Measured results: classifier
 
@@ -203,20 +209,21 @@ was measured on the RTL of this tree.
 | Entropy estimate against the floating-point formula | 2^-8 | 0.0015576 bound by analysis, 94 x 2^-16 worst seen | `make entropy-error` |
 | Multipliers | 2 | 2 instances of `kt_mul` (16x16, in kt_feature_alu) | `make synth` |
 | Flow state | 192 bits | 192 bits per entry, 20 macros of 2048x39 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | +35.9 ps (see Known issues) | `make synth` |
-| Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +3 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | +26.1 ps (see Known issues) | `make synth` |
+| Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +2 ps | `make synth` |
+| Reset release after placement and clock tree, all 3,604 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1158.8 and +1437.3 ps, +75.4 and +86.3 ps | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines and 99.6 % of branches of the classifier, the ACL and the shared units together, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
 | Update pipeline model: serial state, one way per flow, order, progress | no error | no error in both configurations, 1.24 million states (1.0) | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_tree), worst hold +20.0 ps (BC, kt_tree) (1.0); the entropy unit and `kt_regs` again on their new RTL: routed, 0 DRC, setup +863.5 and +230.8 ps, hold +23.5 and +44.9 ps | `make pnr` |
-| Routed unit netlists equal to RTL, X taken as free | equal | 9 of 9 equal (1.0), and both units laid out again | `make pnr` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_tree), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
+| Routed unit netlists equal to RTL, X taken as free | equal | 9 of 9 equal | `make pnr` |
 | Synthesized netlist, top-level test | pass | `one_flow` passes against the model | `make gate-test` |
 | Netlist from X: control outputs known in and after reset | known | known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis at the ASAP7 slow corner (`make synth`) gives 85,401 um2 in all,
-of which 67,077 um2 are the 20 flow-table macros, and 27,088 flops in
-129,262 cells.
+Synthesis at the ASAP7 slow corner (`make synth`) gives 85,343 um2 in all,
+of which 67,077 um2 are the 20 flow-table macros, and 26,970 flops in
+128,817 cells.
 
 ## Measured results: policer and pacing engine
 
@@ -232,19 +239,20 @@ unless marked (1.1).
 | The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
 | Macros | 36 of 2048x39 | 36 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +13.0 ps and +20 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +7.3 ps and +23 ps | `make synth` |
+| Reset release after placement and clock tree, all 4,231 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1150.7 and +1437.1 ps, +36.6 and +58.1 ps | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Pipeline proofs at 2 sub-tables x 2 sets x 2 ways | proved | meter state against a serial shadow, at most one busy way of a flow and one way of a tag per set, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
 | A scrub never changes a later outcome, at 2 sub-tables x 2 sets x 2 ways | proved | proved on the metering rules (base case and all 15 step tasks of the induction), and `unscrubbed_outcome` passes on the pipe in simulation | `make formal`, `make test-formal-sva` |
 | Pipeline model at 2 sub-tables x 2 sets x 2 ways and smaller (6 configurations) | no error | no error, 723,801 states in all, 7 planted faults caught | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC | routed, 0, 0 ps or more | all 6 units routed, 0 DRC (1.1); `kt_pol_pipe`, `kt_pol_join` and `kt_pol_table` of the two-choice table laid out again before the last hit-rule change: routed, 0 DRC, worst setup +259.7 ps (WC, pipe), worst hold +25.7 ps (BC, join); `kt_pol_regs` again on the shared completer: +118.3 ps and +27.4 ps | `make pnr` |
-| Routed unit netlists equal to RTL | equal | pipe, join and `kt_pol_regs` equal; `kt_pol_table` inconclusive (see Known issues) | `make pnr` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +109.7 ps (WC, `kt_pol_regs`), worst hold +24.8 ps (BC, `kt_pol_join`) | `make pnr` |
+| Routed unit netlists equal to RTL | equal | 5 of 6 equal; `kt_pol_table` inconclusive (see Known issues) | `make pnr` |
 | Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
 | Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
 Synthesis (`make synth`) gives 131,657 um2 for the engine, of which
-120,739 um2 are the 36 table macros, and 16,945 flops in 74,360 cells.
+120,739 um2 are the 36 table macros, and 16,918 flops in 74,954 cells.
 
 ## Measured results: prefix and range ACL, not yet released
 
@@ -260,33 +268,46 @@ Every figure was measured on the RTL of this tree.
 | Keys of the scapy traces against tshark | equal | 1,419 frames, 0 mismatches (one frame cut inside its IPv4 options not compared) | `make acl-pcap` |
 | Rule sets of 1,024 rules of each kind within half of each memory at depth 8 or less | every kind | missed: at seed 1 four of six kinds fit, two of them only through an early rule that matches every key, and the firewall-like and IPv6-heavy sets do not compile (see Known issues) | `make acl-fit` |
 | Macros and multipliers | 18, none | 18 macros of 2048x39, no multiplier | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +90.0 ps and +47 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +28.7 ps and +43 ps | `make synth` |
+| Reset release after placement and clock tree, all 2,496 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +884.6 and +1420.0 ps, +78.4 and +93.4 ps | `make synth` |
 | Commit protocol model: data of the generation, rows before the new generation reads, order, at most two generations, no deadlock | no error | no error in 3 configurations, 1.54 million states, 2 planted faults caught | `make model` |
 | RTL line and branch coverage of each ACL file, from the unit benches | 90 % | 100 % of lines and branches of `kt_acl_walk`, `kt_acl_match`, `kt_acl_out`, `kt_acl_regs`, `kt_acl_key` and `kt_rx_ext_walk`, 97.8 % and 95.1 % of `kt_rx_key`, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 
-Synthesis (`make synth`) gives 68,487 um2 for the ACL, of which 60,369 um2
-are the 18 macros, and 11,984 flops in 56,897 cells.
+Synthesis (`make synth`) gives 68,448 um2 for the ACL, of which 60,369 um2
+are the 18 macros, and 11,964 flops in 56,292 cells.
 
 ## Known issues
 
 Classifier:
 
-- The setup slack before repair of `kt_top` is +35.9 ps in `make synth` on
+- The setup slack before repair of `kt_top` is +26.1 ps in `make synth` on
   this tree, but the figure moves by up to about 190 ps with changes
   elsewhere in the design: the same build gave -153.3 ps after the entropy
   change alone, on the feature ALU's MeanUse and DiffMul stages, whose RTL
-  has not changed since release 1.0. The ALU keeps little margin, so the
+  has not changed since release 1.0, and -29.4 ps on the ALU's delta path
+  with a false path from `rst_ni` into the reset synchronizer, which the
+  constraints therefore leave out. The ALU keeps little margin, so the
   figure is a timing risk until the ALU's stages are retimed. The layout
-  estimate is +3 ps.
+  estimate is +2 ps.
 - `make pnr` lays out each unit alone (the design is above 40,000 cells),
   from one configuration (`syn/config.mk`) and one SDC (`syn/kt_top.sdc`),
   with generic port budgets in place of the real neighbours. The top-level
   glue and the paths between units are timed only by `make synth`. The
   two-flop reset synchronizer is too small for the power grid and is not
   laid out. DRC is the router's own count; no separate DRC or LVS deck was
-  run. Since release 1.0 only the entropy unit and `kt_regs` were laid out
-  again.
+  run.
+- The unit layouts assume that the synchronized reset reaches a unit's
+  `rst_ni` port between 5 % and 30 % of the period (104 ps and 625 ps) after
+  the clock edge at its registers, the budget of every input, and time
+  recovery and removal from there (worst +808.2 ps recovery at WC in
+  `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`). The whole reset
+  net of each block is timed only by `make synth`, on a placement and clock
+  tree of the whole block that is not the unit layouts. There the release
+  reaches its latest reset pin 941 ps (`kt_top`), 946 ps (engine) and
+  1,222 ps (ACL) after the synchronizer's clock edge, buffer tree included,
+  which the unit budget does not bound. The layout cuts recovery and removal
+  before the clock tree, while the net is unbuffered.
 - The exponential phase rounds with a shared dither generator, so a flow's
   statistics depend on the order of every update since reset (the model
   tracks this bit for bit). The dither noise is about 1.7e-4 time units at
@@ -308,13 +329,11 @@ Registers of all blocks:
 
 Policer and pacing engine:
 
-- `make pnr` was run again only for `kt_pol_pipe`, `kt_pol_join` and
-  `kt_pol_table` of the two-choice table, before the final change to the
-  pipe's hit rule (design review S8). The table routes with no DRC and
-  positive slack, but its equivalence check ends inconclusive: it reports
-  that a macro address pin may pulse in the routed netlist where it cannot
-  in the reference. The address is a select between the read and write sets,
-  sampled at the clock edge.
+- `kt_pol_table` routes with no DRC and positive slack in `make pnr`, but
+  its equivalence check ends inconclusive: it reports that a macro address
+  pin may pulse in the routed netlist where it cannot in the reference. The
+  address is a select between the read and write sets, sampled at the clock
+  edge. `make pnr` therefore fails on this unit.
 - Both set indices come from one CRC-32, so they are linear in the key bits.
   With structured keys, 20,000 busy flows put 6.0 % of their packets on
   shared pairs in `e1_rotation_20k` (independent random set pairs give about
