@@ -609,9 +609,10 @@ before the fix.
    * - T1
      - A CTRL write held over reset completes in the first cycle after the
        internal reset is released. The constraints cut recovery and removal
-       at every asynchronous pin, so the net from the synchronizer to some
-       4,000 reset flops was timed at no corner, and a late release could
-       lose the write or leave the flop metastable.
+       at every asynchronous pin, so the net from the synchronizer to the
+       3,604 reset pins of ``kt_top`` (4,231 in the engine, 2,496 in the
+       ACL) was timed at no corner, and a late release could lose the write
+       or leave the flop metastable.
      - serious
      - The constraints time recovery and removal everywhere. The layout cuts
        them only before the clock tree, while the net is still unbuffered.
