@@ -303,7 +303,8 @@ Classifier:
   recovery and removal from there (worst +808.2 ps recovery at WC in
   `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`). The whole reset
   net of each block is timed only by `make synth`, on a placement and clock
-  tree of the whole block that is not the unit layouts. There the release
+  tree of the whole block that is not the unit layouts, with wires estimated
+  from the placement rather than routed. There the release
   reaches its latest reset pin 941 ps (`kt_top`), 946 ps (engine) and
   1,222 ps (ACL) after the synchronizer's clock edge, buffer tree included,
   which the unit budget does not bound. The layout cuts recovery and removal
