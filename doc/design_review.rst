@@ -175,8 +175,8 @@ specification (S1 below) and changed the table. Test names are those of
        every packet resets its meter and passes green against a 1 Mb/s
        policer. The engine held 8,192 flows, not 16K.
      - serious
-     - The engine keeps 16,384 contexts of its own (4 ways x 4,096 sets),
-       keyed by its own hash through the classifier's parser. A miss takes
+     - The engine keeps contexts of its own (24,576 ways, see E10), keyed
+       by its own hash through the classifier's parser. A miss takes
        only an invalid or idle way, and a flow that finds none is metered on
        its class's shared pair.
      - ``e1_rotation_16k``, ``e1_rotation_20k``, ``e1_thirteen_colliding``,
@@ -276,9 +276,9 @@ more cases (S1 to S7). S8 was added with the two-choice table.
        About a fifth find their set full and are metered together on their
        class's shared pair.
      - serious
-     - Fixed by the two-choice table of E10. At 16,384 flows in debt the
-       pipe bench puts no packet on a shared pair, against the target of
-       fewer than 0.1 %.
+     - Fixed by the two-choice table of E10. At 16,384 flows in debt with
+       random keys the pipe bench puts no packet on a shared pair, against
+       the target of fewer than 0.1 %.
      - ``rotation_16384`` (``make test-pol-pipe``), ``e1_rotation_16k``
        and ``make pol-targets`` (shared fraction against the model)
    * - S2

@@ -307,13 +307,14 @@ Entropy table            1,024 x 17 bits               constant logic
 Latency
 =======
 
-With outputs ready, a packet's verdict leaves at most 64 cycles after its
-first beat is accepted. The path is the parser (record formed by the sixth
-beat at the latest, plus its pipeline), the record queue, the wait for a slot
-(at most 2 cycles), up to three records ahead (9 cycles), a forced scanner slot
-(3 cycles), issue to tree input (16 cycles), the tree (8 cycles) and the
-verdict FIFO. The admission limit of four records bounds the queue term.
-Measured figures are in the README.
+For every packet whose outputs are ready from its first beat until its verdict
+leaves, the verdict leaves at most 64 cycles after its first beat is accepted.
+The path is the parser (record formed by the sixth beat at the latest, plus its
+pipeline), the record queue, the wait for a slot (at most 2 cycles), up to
+three records ahead (9 cycles), a forced scanner slot (3 cycles), issue to tree
+input (16 cycles), the tree (8 cycles) and the verdict FIFO. The admission
+limit of four records bounds the queue term. Measured figures are in the
+README.
 
 Full key of the ACL
 ===================

@@ -97,9 +97,10 @@ Policer and pacing engine (`kt_pol_top`):
   shared meter pairs for full set pairs and packets it does not key, a
   scrubber that never changes an outcome, and an invalidating sweep after a
   step of the NIC time.
-- One 128-bit extended verdict per packet, in order, within 16 cycles of its
-  verdict. Register header: `sw/kt_pol_regs.h`. The ID register reads
-  0x4B500101 (version 1.1).
+- One 128-bit extended verdict per packet, in order, within 16 cycles of the
+  later of its verdict and its frame's last beat while `m_pvd` is ready.
+  Register header: `sw/kt_pol_regs.h`. The ID register reads 0x4B500101
+  (version 1.1).
 
 Prefix and range ACL (`kt_acl_top`, not yet released):
 
@@ -300,13 +301,13 @@ Classifier:
 - The unit layouts assume that the synchronized reset reaches a unit's
   `rst_ni` port between 5 % and 30 % of the period (104 ps and 625 ps) after
   the clock edge at its registers, the budget of every input, and time
-  recovery and removal from there (worst +808.2 ps recovery at WC in
-  `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`). The whole reset
-  net of each block is timed only by `make synth`, on a placement and clock
-  tree of the whole block that is not the unit layouts, with wires estimated
-  from the placement rather than routed. There the release
-  reaches its latest reset pin 941 ps (`kt_top`), 946 ps (engine) and
-  1,222 ps (ACL) after the synchronizer's clock edge, buffer tree included,
+  recovery and removal from there (`make pnr`: worst +808.2 ps recovery at
+  WC in `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`). The whole
+  reset net of each block is timed only by `make synth`, on a placement and
+  clock tree of the whole block that is not the unit layouts, with wires
+  estimated from the placement rather than routed. There the release reaches
+  its latest reset pin (path reports of `make synth`) 941 ps (`kt_top`),
+  946 ps (engine) and 1,222 ps (ACL) after the synchronizer's clock edge, buffer tree included,
   which the unit budget does not bound. The layout cuts recovery and removal
   before the clock tree, while the net is unbuffered.
 - The exponential phase rounds with a shared dither generator, so a flow's
