@@ -135,7 +135,11 @@ class AclSide {
     dut.a_penable_i = phase_ == Phase::access;
     dut.a_paddr_i = busy ? op_addr_ : uint16_t(rng() & 0xFFF);
     dut.a_pwrite_i = busy ? op_write_ : (rng() & 1);
-    dut.a_pwdata_i = busy ? op_data_ : uint32_t(rng());
+    const bool read_access = !op_write_ && phase_ == Phase::access;
+    if (!busy)
+      dut.a_pwdata_i = uint32_t(rng());
+    else
+      dut.a_pwdata_i = read_access ? harness::read_pwdata(op_data_, env_.cycle()) : op_data_;
     dut.a_pstrb_i = busy ? (op_write_ ? 0xF : 0) : (rng() & 0xF);
     dut.a_pprot_i = busy ? op_prot_ : (rng() & 7);
   }

@@ -534,7 +534,13 @@ void Env::drive() {
   dut.paddr_i = idle ? uint16_t(rng_() & 0xFFF) : apb.op.addr;
   dut.pwrite_i = idle ? (rng_() & 1) : apb.op.write;
   const bool given_access = apb.op.read_data_given && apb.state == ApbPort::State::access;
-  dut.pwdata_i = idle ? uint32_t(rng_()) : given_access ? apb.op.access_data : apb.op.data;
+  const bool free_access = !apb.op.write && apb.state == ApbPort::State::access;
+  if (idle)
+    dut.pwdata_i = uint32_t(rng_());
+  else if (given_access)
+    dut.pwdata_i = apb.op.access_data;
+  else
+    dut.pwdata_i = free_access ? harness::read_pwdata(apb.op.data, cycle_) : apb.op.data;
   dut.pstrb_i = idle ? (rng_() & 0xF) : apb.op.strb;
   dut.pprot_i = idle ? (rng_() & 7) : apb.op.prot;
 }

@@ -28,10 +28,22 @@
     end
   endtask
 
+  // Reads drive PWDATA from a counter, not $urandom, so that the random
+  // stream of a test stays as it was
+  int unsigned read_serial = 0;
+
+  function automatic logic [31:0] read_pwdata(input int unsigned serial);
+    return serial * 32'h9E37_79B9;
+  endfunction
+
   // Called 1 ns after an edge, returns 1 ns after the edge that ends the access
   task automatic apb(input logic [11:0] a, input bit wr, input logic [31:0] d,
                      input logic [3:0] strb, output logic [31:0] rd, output bit err);
-    apb_phases(a, wr, d, strb, wr ? d : 32'h0, wr ? d : 32'h0, rd, err);
+    if (wr) apb_phases(a, wr, d, strb, d, d, rd, err);
+    else begin
+      read_serial += 2;
+      apb_phases(a, wr, d, strb, read_pwdata(read_serial), read_pwdata(read_serial + 1), rd, err);
+    end
   endtask
 
   // Read that drives PWDATA with one value in the setup phase and another in
@@ -61,6 +73,9 @@
       if (pready === 1'b1) break;
       @(posedge clk);
       #1;
+
+      // read wait state
+      if (!wr) pwdata = read_pwdata(~pwdata);
     end
 
     e_err = exp_err(a, wr, d, strb);

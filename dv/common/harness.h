@@ -62,6 +62,13 @@ struct Ready {
 // Draws from rng only for the random pattern
 bool ready_now(const Ready &ready, uint64_t cycle, std::mt19937_64 &rng);
 
+// PWDATA of a read past its setup phase. APB4 leaves PWDATA free on reads, so
+// it changes in every access and wait cycle, without drawing from the random
+// stream so that a seed replays the same traffic.
+inline uint32_t read_pwdata(uint32_t setup_pwdata, uint64_t cycle) {
+  return setup_pwdata ^ uint32_t((cycle * 0x9E3779B97F4A7C15ull) >> 32);
+}
+
 // AXI4-STREAM BEATS OF 32 BYTES
 // Cycles at 480 MHz that a frame holds a 100 Gb/s wire, with 20 bytes of
 // preamble and gap and 4 of FCS, and 60 bytes at the least

@@ -117,7 +117,10 @@ struct ApbPort {
     queue.back().access_data = access_data;
     return handle;
   }
-  uint32_t wdata() const { return state == State::access && op.data_free ? op.access_data : op.data; }
+  uint32_t wdata(uint64_t cycle) const {
+    if (op.write || state != State::access) return op.data;
+    return op.data_free ? op.access_data : harness::read_pwdata(op.data, cycle);
+  }
   bool idle() const { return queue.empty() && state == State::idle; }
   void abort(uint64_t cycle) {
     if (state != State::idle) results[op.handle] = {0, true, cycle, true};
@@ -442,7 +445,7 @@ void Env::drive() {
   dut.e_penable_i = e.state == ApbPort::State::access;
   dut.e_paddr_i = e.state == ApbPort::State::idle ? uint16_t(rng_() & 0xFFF) : e.op.addr;
   dut.e_pwrite_i = e.state == ApbPort::State::idle ? (rng_() & 1) : e.op.write;
-  dut.e_pwdata_i = e.state == ApbPort::State::idle ? uint32_t(rng_()) : e.wdata();
+  dut.e_pwdata_i = e.state == ApbPort::State::idle ? uint32_t(rng_()) : e.wdata(cycle_);
   dut.e_pstrb_i = e.state == ApbPort::State::idle ? (rng_() & 0xF) : e.op.strb;
   dut.e_pprot_i = e.state == ApbPort::State::idle ? (rng_() & 7) : e.op.prot;
   const ApbPort &t = *top_apb_;
@@ -450,8 +453,8 @@ void Env::drive() {
   dut.t_penable_i = t.state == ApbPort::State::access;
   dut.t_paddr_i = t.op.addr;
   dut.t_pwrite_i = t.op.write;
-  dut.t_pwdata_i = t.op.data;
-  dut.t_pstrb_i = 0xF;
+  dut.t_pwdata_i = t.wdata(cycle_);
+  dut.t_pstrb_i = t.op.write ? 0xF : 0;
 }
 
 // SAMPLE

@@ -244,7 +244,11 @@ void Env::drive_inputs() {
     dut.penable_i = apb_state_ == ApbState::access;
     dut.paddr_i = apb_op_.addr;
     dut.pwrite_i = apb_op_.write;
-    dut.pwdata_i = apb_state_ == ApbState::access && apb_op_.given_pwdata ? apb_op_.access_pwdata : apb_op_.data;
+    const bool access = apb_state_ == ApbState::access;
+    if (apb_op_.write || !access)
+      dut.pwdata_i = apb_op_.data;
+    else
+      dut.pwdata_i = apb_op_.given_pwdata ? apb_op_.access_pwdata : harness::read_pwdata(apb_op_.data, cycle_);
     dut.pstrb_i = apb_op_.write ? apb_op_.strb : 0;
   }
   dut.pprot_i = apb_state_ == ApbState::idle ? (rng_() & 7) : apb_op_.prot;
