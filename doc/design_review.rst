@@ -604,18 +604,19 @@ before the fix.
      - moderate
      - The stability checks of PWDATA and PSTRB apply to writes only.
      - ``apb_read_data_free`` in ``make test-top`` and ``make test-pol``,
-       ``acl_apb_read_data_free`` in ``make test-acl``, and the read step
-       of ``make test-apb``
+       ``acl_apb_read_data_free`` in ``make test-acl``, the read step of
+       ``make test-apb``, and every read run by the testbenches' APB
+       masters, whose PWDATA changes in each access and wait cycle
    * - T1
      - A CTRL write held over reset completes in the first cycle after the
        internal reset is released. The constraints cut recovery and removal
        at every asynchronous pin, so the net from the synchronizer to the
-       3,604 reset pins of ``kt_top`` (4,231 in the engine, 2,496 in the
+       3,602 reset pins of ``kt_top`` (4,229 in the engine, 2,494 in the
        ACL) was timed at no corner, and a late release could lose the write
        or leave the flop metastable.
      - serious
      - The constraints time recovery and removal everywhere. The layout cuts
-       them only before the clock tree, while the net is still unbuffered.
+       them only from the floorplan through placement.
        ``make synth`` times every reset pin of each block after placement
        and the clock tree, at both corners.
      - ``make synth`` (reset release of each block, failing on a negative

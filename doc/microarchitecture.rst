@@ -286,8 +286,9 @@ nets to layout. Placement buffers it.
 * A unit laid out alone sees the synchronized reset at its ``rst_ni`` port,
   with the budget of every other input (5 % to 30 % of the period after the
   clock edge at its registers).
-* The layout cuts recovery and removal until the clock tree is built, because
-  the net is unbuffered before placement and its delay means nothing there.
+* The layout cuts recovery and removal from the floorplan through placement,
+  because the net is a single unbuffered net until placement repairs it and
+  its delay means nothing before then. They are timed from the clock tree on.
 
 Storage
 =======

@@ -60,7 +60,9 @@ its transfer.
 A test fails on any model mismatch or assertion, on its watchdog, and on a
 drain that does not finish. The APB master drives random values on idle
 cycles and on ``pprot_i``, and the source fills unused byte lanes and the
-TUSER of later beats with junk.
+TUSER of later beats with junk. On every read that it runs, the APB master of
+each testbench drives PSTRB low and changes PWDATA from the setup phase to the
+access phase and again in each wait state.
 
 Tests by feature
 ================

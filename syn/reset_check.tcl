@@ -24,9 +24,9 @@ foreach pin $pins {
 }
 puts $report "reset_pins [llength $live]"
 
-proc async_slacks {pins corner delay} {
-  set file $::env(OBJECTS_DIR)/4_reset_release_$corner\_$delay.txt
-  report_checks -to $pins -corner $corner -path_delay $delay -format end \
+proc async_slacks {from pins corner delay name} {
+  set file $::env(OBJECTS_DIR)/4_reset_release_$corner\_$delay\_$name.txt
+  report_checks -from $from -to $pins -corner $corner -path_delay $delay -format end \
     -group_path_count 1000000 -endpoint_path_count 1 -digits 3 > $file
   set channel [open $file]
   set text [read $channel]
@@ -40,21 +40,30 @@ proc async_slacks {pins corner delay} {
   return $slacks
 }
 
+# The synchronizer's own pins are reached from rst_ni under the input budget,
+# every other pin from the synchronizer's output over the distribution net.
+# The two are reported apart so that the net's figures stand on their own.
+set sources [dict create net [all_registers -clock_pins] input [all_inputs -no_clocks]]
+
 foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
-    set slacks [async_slacks $pins $corner $delay]
-    if {$slacks eq ""} {
-      continue
+    set timed {}
+    dict for {name from} $sources {
+      set slacks [async_slacks $from $pins $corner $delay $name]
+      if {$slacks eq ""} {
+        continue
+      }
+      puts $report [format "%s %s %s endpoints %d wns %.3f" $check $corner $name \
+                      [dict size $slacks] [tcl::mathfunc::min {*}[dict values $slacks]]]
+      set timed [dict merge $timed $slacks]
+      report_checks -from $from -to $pins -corner $corner -path_delay $delay -digits 1 \
+        > $::env(REPORTS_DIR)/4_reset_release_$corner\_$check\_$name.rpt
     }
-    puts $report [format "%s %s endpoints %d wns %.3f" $check $corner [dict size $slacks] \
-                    [tcl::mathfunc::min {*}[dict values $slacks]]]
     foreach pin $live {
-      if {![dict exists $slacks $pin]} {
+      if {![dict exists $timed $pin]} {
         puts $report "untimed $check $corner $pin"
       }
     }
-    report_checks -to $pins -corner $corner -path_delay $delay -digits 1 \
-      > $::env(REPORTS_DIR)/4_reset_release_$corner\_$check.rpt
   }
 }
 close $report

@@ -212,7 +212,8 @@ was measured on the RTL of this tree.
 | Flow state | 192 bits | 192 bits per entry, 20 macros of 2048x39 | `make synth` |
 | Setup slack at 480 MHz, slow corner, before repair | 0 ps or more | +26.1 ps (see Known issues) | `make synth` |
 | Setup slack at 480 MHz, slow corner, layout estimate | 0 ps or more | +2 ps | `make synth` |
-| Reset release after placement and clock tree, all 3,604 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1158.8 and +1437.3 ps, +75.4 and +86.3 ps | `make synth` |
+| Reset release after placement and clock tree, synchronizer to its 3,602 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1158.8 and +1630.8 ps, +199.8 and +92.6 ps | `make synth` |
+| Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1422.9 and +1437.3 ps, +75.4 and +86.3 ps | `make synth` |
 | RTL line and branch coverage | 90 % | 99.8 % of lines and 99.6 % of branches of the classifier, the ACL and the shared units together, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
@@ -241,7 +242,8 @@ unless marked (1.1).
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
 | Macros | 36 of 2048x39 | 36 | `make synth` |
 | Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +7.3 ps and +23 ps | `make synth` |
-| Reset release after placement and clock tree, all 4,231 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1150.7 and +1437.1 ps, +36.6 and +58.1 ps | `make synth` |
+| Reset release after placement and clock tree, synchronizer to its 4,229 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1150.7 and +1639.5 ps, +273.0 and +129.1 ps | `make synth` |
+| Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1424.0 and +1437.1 ps, +36.6 and +58.1 ps | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Pipeline proofs at 2 sub-tables x 2 sets x 2 ways | proved | meter state against a serial shadow, at most one busy way of a flow and one way of a tag per set, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
@@ -270,7 +272,8 @@ Every figure was measured on the RTL of this tree.
 | Rule sets of 1,024 rules of each kind within half of each memory at depth 8 or less | every kind | missed: at seed 1 four of six kinds fit, two of them only through an early rule that matches every key, and the firewall-like and IPv6-heavy sets do not compile (see Known issues) | `make acl-fit` |
 | Macros and multipliers | 18, none | 18 macros of 2048x39, no multiplier | `make synth` |
 | Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +28.7 ps and +43 ps | `make synth` |
-| Reset release after placement and clock tree, all 2,496 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +884.6 and +1420.0 ps, +78.4 and +93.4 ps | `make synth` |
+| Reset release after placement and clock tree, synchronizer to its 2,494 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +884.6 and +1528.4 ps, +207.4 and +96.4 ps | `make synth` |
+| Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1405.6 and +1420.0 ps, +78.4 and +93.4 ps | `make synth` |
 | Commit protocol model: data of the generation, rows before the new generation reads, order, at most two generations, no deadlock | no error | no error in 3 configurations, 1.54 million states, 2 planted faults caught | `make model` |
 | RTL line and branch coverage of each ACL file, from the unit benches | 90 % | 100 % of lines and branches of `kt_acl_walk`, `kt_acl_match`, `kt_acl_out`, `kt_acl_regs`, `kt_acl_key` and `kt_rx_ext_walk`, 97.8 % and 95.1 % of `kt_rx_key`, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
@@ -286,9 +289,7 @@ Classifier:
   this tree, but the figure moves by up to about 190 ps with changes
   elsewhere in the design: the same build gave -153.3 ps after the entropy
   change alone, on the feature ALU's MeanUse and DiffMul stages, whose RTL
-  has not changed since release 1.0, and -29.4 ps on the ALU's delta path
-  with a false path from `rst_ni` into the reset synchronizer, which the
-  constraints therefore leave out. The ALU keeps little margin, so the
+  has not changed since release 1.0. The ALU keeps little margin, so the
   figure is a timing risk until the ALU's stages are retimed. The layout
   estimate is +2 ps.
 - `make pnr` lays out each unit alone (the design is above 40,000 cells),
@@ -298,18 +299,6 @@ Classifier:
   two-flop reset synchronizer is too small for the power grid and is not
   laid out. DRC is the router's own count; no separate DRC or LVS deck was
   run.
-- The unit layouts assume that the synchronized reset reaches a unit's
-  `rst_ni` port between 5 % and 30 % of the period (104 ps and 625 ps) after
-  the clock edge at its registers, the budget of every input, and time
-  recovery and removal from there (`make pnr`: worst +808.2 ps recovery at
-  WC in `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`). The whole
-  reset net of each block is timed only by `make synth`, on a placement and
-  clock tree of the whole block that is not the unit layouts, with wires
-  estimated from the placement rather than routed. There the release reaches
-  its latest reset pin (path reports of `make synth`) 941 ps (`kt_top`),
-  946 ps (engine) and 1,222 ps (ACL) after the synchronizer's clock edge, buffer tree included,
-  which the unit budget does not bound. The layout cuts recovery and removal
-  before the clock tree, while the net is unbuffered.
 - The exponential phase rounds with a shared dither generator, so a flow's
   statistics depend on the order of every update since reset (the model
   tracks this bit for bit). The dither noise is about 1.7e-4 time units at
@@ -318,6 +307,22 @@ Classifier:
   across seeds). A smaller time scale raises such means.
 - A TSCALE write holds a waiting first beat for one cycle, even when the
   write is refused.
+
+Reset of all blocks:
+
+- The unit layouts assume that the synchronized reset reaches a unit's
+  `rst_ni` port between 5 % and 30 % of the period (104 ps and 625 ps) after
+  the clock edge at its registers, the budget of every input, and time
+  recovery and removal from there (path reports of `make pnr`: worst +808.2 ps
+  recovery at WC in `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`).
+  The whole reset net of each block is timed only by `make synth`, on a
+  placement and clock tree of the whole block that is not the unit layouts,
+  with wires estimated from the placement rather than routed. There the
+  release reaches the reset pin of worst recovery slack (path reports of
+  `make synth`) 941 ps (`kt_top`), 946 ps (engine) and 1,222 ps (ACL) after the
+  clock edge at the synchronizer, buffer tree included, which the unit budget
+  does not bound. The layout cuts recovery and removal from the floorplan
+  through placement and times them from the clock tree on.
 
 Registers of all blocks:
 
