@@ -551,6 +551,7 @@ def engine_lines(engine, top):
 # RESET RELEASE
 # ---------------------------------------------------------------------------
 RESET_CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("recovery", "removal")]
+RESET_SOURCES = ("net", "input")  # from the synchronizer, from rst_ni into it
 
 
 def reset_figures(folder, top):
@@ -559,13 +560,17 @@ def reset_figures(folder, top):
     figures = {"untimed": defaultdict(list)}
     for number, line in enumerate(read(path).splitlines(), 1):
         if match := re.fullmatch(r"reset_pins (\d+)", line):
+            if "pins" in figures:
+                raise Missing(f"two counts of reset pins in {path}")
             figures["pins"] = int(match.group(1))
-        elif match := re.fullmatch(r"(recovery|removal) (WC|BC) endpoints (\d+) wns (-?\d+\.\d+)",
-                                   line):
-            key = (match.group(1), match.group(2))
+        elif match := re.fullmatch(
+                r"(recovery|removal) (WC|BC) (net|input) endpoints (\d+) wns (-?\d+\.\d+)", line):
+            key = (match.group(1), match.group(2), match.group(3))
             if key in figures:
-                raise Missing(f"{key[0]} at {key[1]} twice in {path}")
-            figures[key] = (int(match.group(3)), float(match.group(4)))
+                raise Missing(f"{key[0]} at {key[1]} from {key[2]} twice in {path}")
+            # A slack printed as -0.000 is a violation below the printed digits
+            figures[key] = (int(match.group(4)), float(match.group(5)),
+                            match.group(5).startswith("-"))
         elif match := re.fullmatch(r"untimed (recovery|removal) (WC|BC) (\S+)", line):
             figures["untimed"][(match.group(1), match.group(2))].append(match.group(3))
         else:
@@ -576,14 +581,20 @@ def reset_figures(folder, top):
 
 
 def reset_lines(resets):
-    lines = ["RESET RELEASE AFTER THE CLOCK TREE (reset net buffered by placement), ps"]
-    lines.append(f"  {'block':<12} {'pins':>6} " + " ".join(f"{c + ' ' + k:>12}"
-                                                        for c, k in RESET_CHECKS))
+    lines = ["RESET RELEASE AFTER THE CLOCK TREE (reset net buffered by placement), ps",
+             "  net: synchronizer to reset pins, input: rst_ni to the synchronizer"]
+    lines.append(f"  {'block':<12} {'from':<6} {'pins':>6} " +
+                 " ".join(f"{c + ' ' + k:>12}" for c, k in RESET_CHECKS))
     for top, figures in resets.items():
-        cells = []
-        for key in RESET_CHECKS:
-            cells.append(f"{figures[key][1]:>+12.1f}" if key in figures else f"{'missing':>12}")
-        lines.append(f"  {top:<12} {figures['pins']:>6} " + " ".join(cells))
+        for source in RESET_SOURCES:
+            counts = {figures[key + (source,)][0] for key in RESET_CHECKS
+                      if key + (source,) in figures}
+            pins = str(counts.pop()) if len(counts) == 1 else "?"
+            cells = []
+            for key in RESET_CHECKS:
+                full = key + (source,)
+                cells.append(f"{figures[full][1]:>+12.1f}" if full in figures else f"{'missing':>12}")
+            lines.append(f"  {top:<12} {source:<6} {pins:>6} " + " ".join(cells))
     lines.append("")
     return lines
 
@@ -744,16 +755,20 @@ def main():
         check(acl["estimate"] >= 0, f"ACL: estimate of the layout {acl['estimate']:+d} ps")
     for top_name, figures in resets.items():
         for check_name, corner in RESET_CHECKS:
-            key = (check_name, corner)
-            if key not in figures:
-                check(False, f"{top_name}: no {check_name} slack at {corner}")
-                continue
-            endpoints, slack = figures[key]
-            check(slack >= 0, f"{top_name}: worst {check_name} slack at {corner} {slack:+.1f} ps "
-                  f"over {endpoints} reset pins")
-            untimed = figures["untimed"][key]
-            check(not untimed and endpoints == figures["pins"],
-                  f"{top_name}: {endpoints} of {figures['pins']} reset pins timed for "
+            total = 0
+            for source in RESET_SOURCES:
+                key = (check_name, corner, source)
+                if key not in figures:
+                    check(False, f"{top_name}: no {check_name} slack at {corner} from {source}")
+                    continue
+                endpoints, slack, negative = figures[key]
+                total += endpoints
+                check(not negative and endpoints > 0,
+                      f"{top_name}: worst {check_name} slack at {corner} from {source} "
+                      f"{slack:+.1f} ps over {endpoints} reset pins")
+            untimed = figures["untimed"][(check_name, corner)]
+            check(not untimed and total == figures["pins"],
+                  f"{top_name}: {total} of {figures['pins']} reset pins timed for "
                   f"{check_name} at {corner}, untimed: {', '.join(untimed) or 'none'}")
     say()
 
