@@ -117,6 +117,10 @@ struct ApbPort {
     queue.back().access_data = access_data;
     return handle;
   }
+  uint32_t wdata(uint64_t cycle) const {
+    if (op.write || state != State::access) return op.data;
+    return op.read_data_given ? op.access_data : harness::read_pwdata(op.data, cycle);
+  }
   bool idle() const { return queue.empty() && state == State::idle; }
   void abort(uint64_t cycle) {
     if (state != State::idle) results[op.handle] = {0, true, op.start, cycle, true};
@@ -533,14 +537,7 @@ void Env::drive() {
   dut.penable_i = apb.state == ApbPort::State::access;
   dut.paddr_i = idle ? uint16_t(rng_() & 0xFFF) : apb.op.addr;
   dut.pwrite_i = idle ? (rng_() & 1) : apb.op.write;
-  const bool given_access = apb.op.read_data_given && apb.state == ApbPort::State::access;
-  const bool free_access = !apb.op.write && apb.state == ApbPort::State::access;
-  if (idle)
-    dut.pwdata_i = uint32_t(rng_());
-  else if (given_access)
-    dut.pwdata_i = apb.op.access_data;
-  else
-    dut.pwdata_i = free_access ? harness::read_pwdata(apb.op.data, cycle_) : apb.op.data;
+  dut.pwdata_i = idle ? uint32_t(rng_()) : apb.wdata(cycle_);
   dut.pstrb_i = idle ? (rng_() & 0xF) : apb.op.strb;
   dut.pprot_i = idle ? (rng_() & 7) : apb.op.prot;
 }

@@ -44,6 +44,16 @@ void check_reset_values(Env &env) {
     env.expect(env.read_counter(n) == 0 || n == KA_CNT_IN_STALLS, "counter %u not 0 after reset", n);
 }
 
+// One rule that permits every IPv4 key, committed
+void load_permit_ipv4(Env &env) {
+  ka::Rule permit;
+  permit.action = 7;
+  permit.rule_id = 99;
+  permit.versions = ka::kVersionIpv4;
+  const ka::Program program = program_of({permit}, {1, 2, 3});
+  env.load(ka::build::root_leaf(program.rules, 5), program);
+}
+
 void expect_slverr(Env &env, bool write, uint16_t addr, uint32_t data, uint8_t strb, const char *what) {
   const unsigned handle = env.post(write, addr, data, strb);
   env.wait_until([&] { return env.posted_done(handle); }, 400, what);
@@ -191,12 +201,7 @@ KA_TEST(registers, acl_counters) {
   std::vector<Frame> frames = parser_frames(rng);
   const std::vector<Frame> more = small_frames(rng, 100);
   frames.insert(frames.end(), more.begin(), more.end());
-  ka::Rule permit;
-  permit.action = 7;
-  permit.rule_id = 99;
-  permit.versions = ka::kVersionIpv4;
-  const ka::Program program = program_of({permit}, {1, 2, 3});
-  env.load(ka::build::root_leaf(program.rules, 5), program);
+  load_permit_ipv4(env);
   random_flow_control(env);
   run(env, frames);
   full_flow(env);
@@ -301,12 +306,7 @@ KA_TEST(registers, acl_apb_read_data_free) {
   env.expect(again == KA_CTRL_PORT_MODE_MASK, "CTRL reads 0x%08x after a read with PWDATA 0x9ABCDEF0", again);
 
   // STATUS after the first commit, with no traffic and no row pending
-  ka::Rule permit;
-  permit.action = 7;
-  permit.rule_id = 99;
-  permit.versions = ka::kVersionIpv4;
-  const ka::Program program = program_of({permit}, {1, 2, 3});
-  env.load(ka::build::root_leaf(program.rules, 5), program);
+  load_permit_ipv4(env);
   const ka::Generations &model = env.generations();
   const uint32_t want_status =
       (model.programmed() ? KA_STATUS_PROGRAMMED : 0u) | uint32_t(model.current()) << KA_STATUS_GENERATION_SHIFT;
