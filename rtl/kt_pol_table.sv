@@ -29,7 +29,10 @@ module kt_pol_table
   for (genvar s = 0; s < KP_SUBS; s++) begin : g_sub
     logic [SetW-1:0] addr;
 
-    assign addr = wr_i ? wr_set_i : rd_sets_i[s];
+    // Each set is gated by its own strobe and the two are ORed, rather than
+    // chosen by wr_i and its complement, so no strobe reaches the macro
+    // address on paths of opposite sense. An idle sub-table sees 0.
+    assign addr = ({SetW{wr_i}} & wr_set_i) | ({SetW{rd_i[s]}} & rd_sets_i[s]);
 
     for (genvar w = 0; w < Ways; w++) begin : g_way
       logic                  req;
