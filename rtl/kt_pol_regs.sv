@@ -122,6 +122,10 @@ module kt_pol_regs
   logic            [  KP_PROF_W-1:0] span_idx_q;
   logic            [   KP_MAN_W-1:0] span_man_q;
   logic            [   KP_EXP_W-1:0] span_exp_q;
+  logic            [   KP_MAN_W-1:0] wr_man;
+  logic            [   KP_LEN_W-1:0] span_low_q;
+  logic                              span_borrow_q;
+  logic            [   KP_MAN_W-1:0] span_high;
   logic            [      SpanW-1:0] span;
   logic            [       TopW-1:0] scaled;
   logic            [      HeadW-1:0] head;
@@ -252,22 +256,27 @@ module kt_pol_regs
   // PROFILES
   // ---------------------------------------------------------------------------
   // PROF_T WRITE
-  // The written byte time is registered as it comes, and the shadow and its
-  // room are written in the next cycle. The access cycle keeps the address
-  // decode alone, since the port delay leaves it no time for an adder. A
+  // The written byte time is registered as it comes, with the low half of
+  // its span, and the shadow and its room are written in the next cycle. A
   // PROF_TOL access can start no earlier than the cycle after that, because
   // APB puts a setup phase between any two access phases.
+  assign wr_man = pwdata_i[ProfManLsb+:KP_MAN_W];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      span_valid_q <= 1'b0;
-      span_idx_q   <= '0;
-      span_man_q   <= '0;
-      span_exp_q   <= '0;
+      span_valid_q  <= 1'b0;
+      span_idx_q    <= '0;
+      span_man_q    <= '0;
+      span_exp_q    <= '0;
+      span_low_q    <= '0;
+      span_borrow_q <= 1'b0;
     end else begin
-      span_valid_q <= wr_en && sel_prof_t;
-      span_idx_q   <= prof_idx;
-      span_man_q   <= pwdata_i[ProfManLsb+:KP_MAN_W];
-      span_exp_q   <= pwdata_i[ProfExpLsb+:KP_EXP_W];
+      span_valid_q  <= wr_en && sel_prof_t;
+      span_idx_q    <= prof_idx;
+      span_man_q    <= wr_man;
+      span_exp_q    <= pwdata_i[ProfExpLsb+:KP_EXP_W];
+      span_low_q    <= KP_LEN_W'(0) - wr_man[KP_LEN_W-1:0];
+      span_borrow_q <= (wr_man[KP_LEN_W-1:0] != '0);
     end
   end
 
@@ -318,7 +327,14 @@ module kt_pol_regs
   // ROOM OF THE SHADOW
   // The pair fits when head + TOL < 2^32, with head the scaled span's bits
   // 55:24, because the bits below 24 cannot carry into bit 56.
-  assign span = (SpanW'(span_man_q) << KP_LEN_W) - SpanW'(span_man_q);
+  //
+  // The span (16383 * MAN) is split at bit 14 so that no borrow chain runs
+  // across all 30 bits in one cycle. The access cycle negates the low
+  // mantissa and keeps its borrow, which fits behind the port delay, and the
+  // high half is a 16-bit difference here.
+  assign span_high = span_man_q - KP_MAN_W'(span_man_q[KP_MAN_W-1:KP_LEN_W])
+      - KP_MAN_W'(span_borrow_q);
+  assign span = {span_high, span_low_q};
 
   always_comb begin
     scaled    = TopW'((ScaledW'(span) << span_exp_q) >> KP_T_FRAC);

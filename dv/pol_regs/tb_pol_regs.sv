@@ -589,8 +589,24 @@ module tb_pol_regs;
     end
   endtask
 
+  localparam longint TolMax = (longint'(1) << KP_TOL_W) - 1;
+
+  // Largest TOL that fits with a byte time, found by bisection on the range
+  // rule, or -1 when the byte time alone breaks it
+  function automatic longint largest_tol(input logic [31:0] t);
+    longint low = 0;
+    longint high = TolMax + 1;
+    if (out_of_range(t, 0)) return -1;
+    while (high - low > 1) begin
+      longint mid = (low + high) / 2;
+      if (out_of_range(t, 32'(mid))) high = mid;
+      else low = mid;
+    end
+    return low;
+  endfunction
+
   task automatic test_range();
-    logic [31:0] tol;
+    longint      room;
     logic [31:0] t;
     int          man;
     int          exp;
@@ -618,23 +634,13 @@ module tb_pol_regs;
       man = $urandom_range(65535);
       exp = $urandom_range(20, 31);
       if ($urandom_range(3) == 0) man = $urandom_range(40);
-      tol = 32'h3FFF_FFFF;
-      if (out_of_range(t_word(man, exp), 0)) begin
+      room = largest_tol(t_word(man, exp));
+      if (room < 0) begin
         write_pair(i % 16, man, exp, 0, 1'b1);
         continue;
       end
-      // Largest fitting tolerance found by bisection on the reference rule
-      begin
-        logic [31:0] low = 0;
-        logic [31:0] high = 32'h4000_0000;
-        while (high - low > 1) begin
-          logic [31:0] mid = (low + high) / 2;
-          if (out_of_range(t_word(man, exp), mid)) high = mid;
-          else low = mid;
-        end
-        write_pair(i % 16, man, exp, low, 1'b0);
-        if (high < 32'h4000_0000) write_pair(i % 16, man, exp, high, 1'b1);
-      end
+      write_pair(i % 16, man, exp, 32'(room), 1'b0);
+      if (room < TolMax) write_pair(i % 16, man, exp, 32'(room + 1), 1'b1);
     end
     // Random pairs
     for (int i = 0; i < 300; i++) begin
@@ -643,6 +649,85 @@ module tb_pol_regs;
       wr(prof_tol_addr(i % 16), $urandom);
       wr(prof_tol_addr(i % 16), $urandom >> $urandom_range(31));
     end
+  endtask
+
+  int n_room_writes = 0;
+  int n_room_refused = 0;
+
+  // Every TOL around the room of one byte time, each written right behind its
+  // own PROF_T. A room below the largest TOL is also checked through the
+  // shadow, with a refused PROF_TOL at room + 1 and then one at the room after
+  // another commit, and no PROF_T between them.
+  task automatic room_case(input int p, input int man, input int exp);
+    longint room;
+    longint tols[$];
+    longint candidates[5];
+    room = largest_tol(t_word(man, exp));
+    candidates = '{0, room - 1, room, room + 1, TolMax};
+    foreach (candidates[i]) begin
+      bit seen = 0;
+      foreach (tols[j]) seen |= tols[j] == candidates[i];
+      if (!seen && candidates[i] >= 0 && candidates[i] <= TolMax) tols.push_back(candidates[i]);
+    end
+    foreach (tols[i]) begin
+      write_pair(p, man, exp, 32'(tols[i]), tols[i] > room);
+      n_room_writes++;
+      n_room_refused += int'(tols[i] > room);
+    end
+
+    if (room >= 0 && room < TolMax) begin
+      write_pair(p, 1, 0, 32'd0, 1'b0);
+      wr_is(prof_t_addr(p), t_word(man, exp), 1'b0);
+      wr_is(prof_tol_addr(p), 32'(room + 1), 1'b1);
+      rd_is(prof_t_addr(p), t_word(1, 0));
+      rd_is(prof_tol_addr(p), 32'd0);
+      wr_is(prof_tol_addr(p), 32'(room), 1'b0);
+      rd_is(prof_t_addr(p), t_word(man, exp));
+      rd_is(prof_tol_addr(p), 32'(room));
+      n_room_writes += 3;
+      n_room_refused++;
+    end
+  endtask
+
+  // Mantissas around bit 14, where the span is split, at every exponent
+  task automatic test_room_split();
+    int     mantissas[12] = '{
+        16'h0000, 16'h4000, 16'h8000, 16'hC000,
+        16'h0001, 16'h4001, 16'h8001, 16'hC001,
+        16'h3FFF, 16'h7FFF, 16'hBFFF, 16'hFFFF
+    };
+    int     n_cases = 0;
+    longint top;
+    longint low;
+    $display("PROF_TOL room at the span split");
+    foreach (mantissas[i]) begin
+      for (int exp = 0; exp < 32; exp++) begin
+        room_case(n_cases % 16, mantissas[i], exp);
+        n_cases++;
+      end
+    end
+
+    // At each exponent, the largest mantissa with any room and the one above
+    // it, and the smallest mantissa whose room is below the largest TOL and
+    // the one below it
+    for (int exp = 0; exp < 32; exp++) begin
+      top = ((longint'(1) << 56) - 1) / (longint'(16383) << exp);
+      low = ((longint'(1) << 56) - (TolMax << 24) + (longint'(16383) << exp) - 1)
+          / (longint'(16383) << exp);
+      if (low > 65535) continue;
+      for (longint man = low - 1; man <= low; man++) begin
+        if (man < 0) continue;
+        room_case(n_cases % 16, int'(man), exp);
+        n_cases++;
+      end
+      for (longint man = top; man <= top + 1; man++) begin
+        if (man > 65535) continue;
+        room_case(n_cases % 16, int'(man), exp);
+        n_cases++;
+      end
+    end
+    $display("  %0d byte times, %0d PROF_TOL writes, %0d of them refused", n_cases, n_room_writes,
+             n_room_refused);
   endtask
 
   // A PROF_T write changes nothing in effect until the PROF_TOL write, with
@@ -969,6 +1054,7 @@ module tb_pol_regs;
     test_encodings();
     test_pslverr();
     test_range();
+    test_room_split();
     test_shadow();
     test_max_tol();
     test_counters();

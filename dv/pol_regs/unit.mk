@@ -14,6 +14,7 @@ test-pol-regs:
 
 $(BUILD)/pol_regs-vl/Vtb_pol_regs: $(POL_REGS_SRCS) $(ROOT)/rtl/kt_assert.svh \
   $(ROOT)/dv/common/apb_driver.svh
+	mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 3 $(POL_REGS_OPTS) $(POL_REGS_SRCS) \
 	  --top-module tb_pol_regs -Mdir $(BUILD)/pol_regs-vl
 
