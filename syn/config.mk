@@ -33,7 +33,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(KT_TOP),kt_pol_rate)
 export CORE_UTILIZATION ?= 25
 endif
+# The reset synchronizer is two flops. At the usual utilization its core
+# would be narrower than one pitch of the power straps (5.4 um), so it gets a
+# fixed core that holds two of them each way.
+ifeq ($(KT_TOP),kt_rst_sync)
+export DIE_AREA ?= 0 0 16.2 16.2
+export CORE_AREA ?= 2.16 2.16 14.04 14.04
+else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
+endif
 export PLACE_DENSITY ?= 0.60

@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] end_slacks.tcl]
 load_design 4_cts.odb 4_cts.sdc
 estimate_parasitics -placement
 
@@ -9,36 +10,8 @@ estimate_parasitics -placement
 set pins [all_registers -async_pins]
 set report [open $::env(REPORTS_DIR)/4_reset_release.rpt w]
 
-# Pins held by a tie cell carry no reset and are not timed
-set live {}
-foreach pin $pins {
-  set tied 0
-  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction==output"] {
-    if {[string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]} {
-      set tied 1
-    }
-  }
-  if {!$tied} {
-    lappend live [get_full_name $pin]
-  }
-}
+set live [live_async_pins]
 puts $report "reset_pins [llength $live]"
-
-proc async_slacks {from pins corner delay name} {
-  set file $::env(OBJECTS_DIR)/4_reset_release_$corner\_$delay\_$name.txt
-  report_checks -from $from -to $pins -corner $corner -path_delay $delay -format end \
-    -group_path_count 1000000 -endpoint_path_count 1 -digits 3 > $file
-  set channel [open $file]
-  set text [read $channel]
-  close $channel
-  set slacks {}
-  foreach line [split $text \n] {
-    if {[regexp {^(\S+) .*\s([-\d.]+)\s+\((VIOLATED|MET)\)\s*$} $line -> pin slack]} {
-      dict set slacks $pin $slack
-    }
-  }
-  return $slacks
-}
 
 # The synchronizer's own pins are reached from rst_ni under the input budget,
 # every other pin from the synchronizer's output over the distribution net.
@@ -49,7 +22,8 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
     set timed {}
     dict for {name from} $sources {
-      set slacks [async_slacks $from $pins $corner $delay $name]
+      set slacks [end_slacks $::env(OBJECTS_DIR)/4_reset_release_$corner\_$delay\_$name.txt \
+        -from $from -to $pins -corner $corner -path_delay $delay]
       if {$slacks eq ""} {
         continue
       }
@@ -60,8 +34,8 @@ foreach corner $::env(CORNERS) {
         > $::env(REPORTS_DIR)/4_reset_release_$corner\_$check\_$name.rpt
     }
     foreach pin $live {
-      if {![dict exists $timed $pin]} {
-        puts $report "untimed $check $corner $pin"
+      if {![dict exists $timed [get_full_name $pin]]} {
+        puts $report "untimed $check $corner [get_full_name $pin]"
       }
     }
   }
