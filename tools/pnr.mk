@@ -1,21 +1,21 @@
 # PLACE AND ROUTE UNIT BY UNIT (make pnr)
-# kt_top and the policer engine are each past 40,000 cells, so every unit
-# under either top is synthesized, laid out, checked and proved equal to its
-# RTL on its own, all from the one layout config and SDC in syn/. Runs
-# outside CI.
+# kt_top, the policer engine and the ACL are each past 40,000 cells, so every
+# unit under each top is synthesized, laid out, checked and proved equal to
+# its RTL on its own, all from the one layout config and SDC in syn/. The
+# reset synchronizer, the same module in all three tops, is laid out once.
+# Runs outside CI.
 GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 PNR_DIR = $(BUILD)/pnr
-# The reset synchronizer is two flops, too small a die for the power grid, so
-# it is left to the timing of the whole design. The engine's units are
-# synthesized from its own file list.
-PNR_TOP_UNITS = kt_rx_parser kt_meta_fifo kt_entropy kt_update_pipe kt_feature_alu \
+PNR_TOP_UNITS = kt_rst_sync kt_rx_parser kt_meta_fifo kt_entropy kt_update_pipe kt_feature_alu \
   kt_tree kt_verdict kt_export kt_regs
 PNR_ENGINE_UNITS = kt_pol_join kt_pol_rate kt_pol_pipe kt_pol_table kt_pol_out kt_pol_regs
-PNR_UNITS ?= $(PNR_TOP_UNITS) $(PNR_ENGINE_UNITS)
-pnr_design = $(if $(filter $(1),$(PNR_ENGINE_UNITS)),kt_pol_top,kt_top)
+PNR_ACL_UNITS = kt_acl_key kt_acl_walk kt_acl_match kt_acl_out kt_acl_regs
+PNR_UNITS ?= $(PNR_TOP_UNITS) $(PNR_ENGINE_UNITS) $(PNR_ACL_UNITS)
+# Each unit is synthesized from the file list of its own top
+pnr_design = $(if $(filter $(1),$(PNR_ENGINE_UNITS)),kt_pol_top,$(if $(filter $(1),$(PNR_ACL_UNITS)),kt_acl_top,kt_top))
 PNR_JOBS ?= 4
 PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 1 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 PNR_EQ_WALL ?= 3600
@@ -38,6 +38,10 @@ pnr_comma := ,
 pnr_space := $() $()
 pnr_flow = $(PNR_FLOW) KT_TOP=$(1) KT_SYNTH_DIR=$(PNR_DIR)/$(1)/synth WORK_HOME=$(PNR_DIR)/$(1)/flow
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+# A script on the routed unit, with the flow's stages left as they are
+pnr_script = cd $(PNR_DIR)/$(1)/flow && $(call pnr_flow,$(1)) \
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
+  run RUN_SCRIPT=$(2) > $(3) 2>&1
 
 .PHONY: pnr pnr-units
 pnr:
@@ -46,12 +50,16 @@ pnr:
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
 	-$(MAKE) -f $(ROOT)/tools/pnr.mk -k -j$(PNR_JOBS) ROOT=$(ROOT) BUILD=$(BUILD) pnr-units
-	python3 $(ROOT)/tools/pnr_summary.py $(PNR_DIR) $(filter-out $(PNR_ENGINE_UNITS),$(PNR_UNITS)) \
-	  --engine $(filter $(PNR_ENGINE_UNITS),$(PNR_UNITS)) --write $(PNR_DIR)/summary.txt
+	python3 $(ROOT)/tools/pnr_summary.py $(PNR_DIR) --write $(PNR_DIR)/summary.txt \
+	  --top $(filter $(PNR_TOP_UNITS),$(PNR_UNITS)) --top-all $(PNR_TOP_UNITS) \
+	  --engine $(filter $(PNR_ENGINE_UNITS),$(PNR_UNITS)) --engine-all $(PNR_ENGINE_UNITS) \
+	  --acl $(filter $(PNR_ACL_UNITS),$(PNR_UNITS)) --acl-all $(PNR_ACL_UNITS)
 
 pnr-units: $(PNR_UNITS:%=$(PNR_DIR)/%/unit.done)
 
 # One unit: synthesis, layout, checks on the routed design, equivalence.
+# A PNR_UNITS of fewer units is for trials: the summary fails any unit of a
+# block that the run left out.
 # An x in the reference is free, so the routed netlist must agree with the RTL
 # whatever value it stands for.
 $(PNR_DIR)/%/unit.done:
@@ -59,9 +67,8 @@ $(PNR_DIR)/%/unit.done:
 	cd $(PNR_DIR)/$*/synth && $(GATESYN) $(ROOT)/tools/synth.tcl flat $(ROOT) . $(ASAP7_DIR) \
 	  $(PNR_CORES) $* $(call pnr_design,$*) > synth.log 2>&1
 	cd $(PNR_DIR)/$*/flow && $(call pnr_flow,$*) > flow.log 2>&1
-	cd $(PNR_DIR)/$*/flow && $(call pnr_flow,$*) \
-	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
-	  run RUN_SCRIPT=$(ROOT)/syn/pnr_check.tcl > check.log 2>&1
+	$(call pnr_script,$*,$(ROOT)/syn/pnr_check.tcl,check.log)
+	$(call pnr_script,$*,$(ROOT)/tools/pnr_wiring.tcl,wiring.log)
 	cp $(PNR_DIR)/$*/synth/reference.v $(PNR_DIR)/$*/synth/reference.v.boxes $(PNR_DIR)/$*/eq/in/
 	cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq/in/stages
 	cp $(call pnr_results,$*)/6_final_logic.v $(PNR_DIR)/$*/eq/in/routed.v

@@ -7,6 +7,19 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
+CLOCK = "clk_i"
+PERIOD = 2083.0
+NUMBER = r"-?\d+\.\d+"
+
+# Commands that the routed design's SDC may hold: the clock, the port budgets
+# and the fan-out limit. An exception, a case analysis or any other command
+# would change what is timed, so it fails the unit.
+SDC_COMMANDS = {"create_clock", "current_design", "set_input_delay", "set_output_delay",
+                "set_max_fanout", "set_propagated_clock"}
+# Commands that may stand in brackets, as object queries
+SDC_QUERIES = {"current_design", "get_clocks", "get_pins", "get_ports", "get_cells", "get_nets",
+               "all_inputs", "all_outputs", "all_clocks"}
 
 
 class Missing(Exception):
@@ -24,6 +37,29 @@ def need(pattern, text, what):
     if not match:
         raise Missing(f"no {what} found")
     return match
+
+
+def signoff_lines(text):
+    """Every line of 6_signoff.rpt in one known form, each exactly once."""
+    forms = {"nets": r"nets (\d+)", "unrouted": r"unrouted (\d+)",
+             "clock": rf"clock (\S+) period ({NUMBER}) propagated ([01])",
+             "flops": r"flops (\d+)", "reset_pins": r"reset_pins (\d+)"}
+    forms.update({f"{c} {k}": rf"{c} {k} endpoints (\d+) wns ({NUMBER}) tns ({NUMBER})"
+                  for c in CHECKS for k in CORNERS})
+    forms.update({f"{c} {k}": rf"{c} {k} timed (\d+) wns ({NUMBER}|none)"
+                  for c in RESET_CHECKS for k in CORNERS})
+    seen = {}
+    for line in text.splitlines():
+        for key, form in forms.items():
+            match = re.fullmatch(form, line)
+            if match:
+                if key in seen:
+                    raise Missing(f"'{key}' given twice in 6_signoff.rpt")
+                seen[key] = match.groups()
+                break
+        else:
+            raise Missing(f"unknown line in 6_signoff.rpt: '{line}'")
+    return seen
 
 
 def figures(unit_dir, unit):
@@ -52,19 +88,55 @@ def figures(unit_dir, unit):
     found["drc"] = int(route["detailedroute__route__drc_errors"])
     drc_report = read(reports / "5_route_drc.rpt")
     found["drc_report"] = len(re.findall(r"^\s*violation type", drc_report, re.M | re.I))
+    wiring = need(r"\Awiring_faults (\d+)\n?\Z", read(reports / "6_wiring.rpt"), "wiring fault count")
+    found["wiring"] = int(wiring.group(1))
 
-    # Routing and slack on the routed design
-    signoff = read(reports / "6_signoff.rpt")
-    found["nets"] = int(need(r"^nets (\d+)$", signoff, "net count").group(1))
-    found["unrouted"] = int(need(r"^unrouted (\d+)$", signoff, "unrouted net count").group(1))
+    # Constraints the routed design was timed with
+    sdc = read(results / "6_final.sdc")
+    statements = [part.strip() for line in sdc.splitlines() if not line.lstrip().startswith("#")
+                  for part in line.split(";") if part.strip()]
+    commands = {statement.split()[0] for statement in statements}
+    queries = {query for statement in statements
+               for query in re.findall(r"\[\s*([A-Za-z_]\w*)", statement)}
+    found["sdc_other"] = sorted((commands - SDC_COMMANDS) | (queries - SDC_QUERIES))
+
+    # Routing, clocks and slack on the routed design
+    lines = signoff_lines(read(reports / "6_signoff.rpt"))
+    for key in ("nets", "unrouted", "clock", "flops", "reset_pins"):
+        if key not in lines:
+            raise Missing(f"no '{key}' line in 6_signoff.rpt")
+    found["nets"] = int(lines["nets"][0])
+    found["unrouted"] = int(lines["unrouted"][0])
+    if found["nets"] == 0:
+        raise Missing("no signal net counted")
+    name, period, propagated = lines["clock"]
+    found["clock"] = (name, float(period), propagated == "1")
     for check in CHECKS:
         for corner in CORNERS:
-            line = need(rf"^{check} {corner} endpoints (\d+) wns (\S+) tns (\S+)$", signoff,
-                        f"{check} slack at {corner}")
-            found[f"{check}_{corner}"] = (int(line.group(1)), float(line.group(2)),
-                                          float(line.group(3)))
-    if not (results / "6_final.gds").is_file():
-        raise Missing("6_final.gds is missing")
+            if f"{check} {corner}" not in lines:
+                raise Missing(f"no {check} slack at {corner}")
+            count, worst, total = lines[f"{check} {corner}"]
+            found[f"{check}_{corner}"] = (int(count), worst, total)
+
+    # Reset pins: each live one timed for recovery and removal at each corner
+    found["flops"] = int(lines["flops"][0])
+    found["reset_pins"] = int(lines["reset_pins"][0])
+    found["reset"] = {}
+    for check in RESET_CHECKS:
+        for corner in CORNERS:
+            key = f"{check} {corner}"
+            if found["reset_pins"] and key not in lines:
+                raise Missing(f"no {check} line at {corner}")
+            if key in lines:
+                timed, worst = lines[key]
+                found["reset"][f"{check}_{corner}"] = (int(timed), worst)
+
+    # Constraint gaps: the report lists each one and is empty when there is none
+    found["gaps"] = read(reports / "6_check_setup.rpt").strip().splitlines()
+
+    gds = results / "6_final.gds"
+    if not gds.is_file() or gds.stat().st_size == 0:
+        raise Missing("6_final.gds is missing or empty")
 
     # Equivalence
     report = json.loads(read(unit_dir / "eq" / "report.json"))
@@ -85,9 +157,28 @@ def unit_lines(folder, unit, failed):
     for check in CHECKS:
         for corner in CORNERS:
             _, worst, total = found[f"{check}_{corner}"]
-            slacks.append(f"{worst:>8.1f}/{total:<8.1f}")
-            if worst < 0 or total < 0:
+            slacks.append(f"{float(worst):>8.1f}/{float(total):<8.1f}")
+            # A slack that rounds to zero may still print with its sign
+            if worst.startswith("-") or total.startswith("-"):
                 failed.append(f"{unit}: negative {check} slack at {corner}")
+    name, period, propagated = found["clock"]
+    if name != CLOCK or period != PERIOD or not propagated:
+        failed.append(f"{unit}: clock {name} of {period} ps, propagated {propagated}; "
+                      f"{CLOCK} of {PERIOD} ps propagated expected")
+    if found["sdc_other"]:
+        failed.append(f"{unit}: 6_final.sdc holds {', '.join(found['sdc_other'])}")
+    if found["flops"] and not found["reset_pins"]:
+        failed.append(f"{unit}: {found['flops']} flops and no reset pin found")
+    for key, (timed, worst) in found["reset"].items():
+        where = key.replace("_", " at ")
+        if timed != found["reset_pins"]:
+            failed.append(f"{unit}: {where} times {timed} of {found['reset_pins']} reset pins")
+        elif worst.startswith("-"):
+            failed.append(f"{unit}: {where} slack {worst}")
+    if found["gaps"]:
+        failed.append(f"{unit}: constraint gaps in 6_check_setup.rpt, first: {found['gaps'][0].strip()}")
+    if found["wiring"]:
+        failed.append(f"{unit}: {found['wiring']} wiring faults")
     wall = found["eq_wall"]
     verdict = f"{found['eq_verdict']} {wall:.0f}s" if wall is not None else found["eq_verdict"]
     if found["unrouted"]:
@@ -97,28 +188,38 @@ def unit_lines(folder, unit, failed):
     if found["eq_exit"] != 0 or found["eq_verdict"] != "EQUIVALENT":
         failed.append(f"{unit}: equivalence {found['eq_verdict']} (exit {found['eq_exit']})")
     return [f"{unit:16} {found['synth_cells']:>7} {found['cells']:>7} {found['macros']:>3} "
-            f"{found['unrouted']:>8} {found['drc']:>4} " + " ".join(slacks) + f"  {verdict:>22}"]
+            f"{found['unrouted']:>8} {found['drc']:>4} {found['reset_pins']:>6} " + " ".join(slacks)
+            + f"  {verdict:>22}"]
 
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Print the figures of make pnr; fail on a missing figure or a failed check.")
+        description="Print the figures of make pnr; fail on a missing figure, a failed check or a "
+                    "unit of a block that was not laid out.")
     parser.add_argument("folder", type=Path)
-    parser.add_argument("units", nargs="*", help="units of kt_top")
-    parser.add_argument("--engine", nargs="*", default=[], help="units of kt_pol_top")
+    for block in ("top", "engine", "acl"):
+        parser.add_argument(f"--{block}", nargs="*", default=[], help=f"units of the {block} laid out")
+        parser.add_argument(f"--{block}-all", nargs="*", default=[], help=f"every unit of the {block}")
     parser.add_argument("--write", type=Path, help="also write the summary here")
     args = parser.parse_args()
-    if not args.units and not args.engine:
+    blocks = (("kt_top", args.top, args.top_all), ("kt_pol_top", args.engine, args.engine_all),
+              ("kt_acl_top", args.acl, args.acl_all))
+    if not any(every for _, _, every in blocks):
         parser.error("no units given")
 
     lines = []
     failed = []
-    head = (f"{'unit':16} {'synth':>7} {'routed':>7} {'mac':>3} {'unrouted':>8} {'drc':>4} "
+    head = (f"{'unit':16} {'synth':>7} {'routed':>7} {'mac':>3} {'unrouted':>8} {'drc':>4} {'resets':>6} "
             + " ".join(f"{c + ' ' + k:>17}" for k in CHECKS for c in CORNERS)
             + f"  {'equivalence':>22}")
     lines.append("cells after synthesis and routed (tap cells left out); slack in ps as WNS/TNS;")
-    lines.append("equivalence as verdict and seconds")
-    for block, units in (("kt_top", args.units), ("kt_pol_top", args.engine)):
+    lines.append("equivalence as verdict and seconds; resets: reset pins, each timed for recovery")
+    lines.append("and removal at WC and BC")
+    count = 0
+    for block, units, every in blocks:
+        for unit in every:
+            if unit not in units:
+                failed.append(f"{unit}: not laid out in this run")
         if not units:
             continue
         lines.append("")
@@ -126,10 +227,10 @@ def main():
         lines.append(head)
         for unit in units:
             lines.extend(unit_lines(args.folder, unit, failed))
+            count += 1
     lines.append("")
     for text in failed:
         lines.append(f"FAIL {text}")
-    count = len(args.units) + len(args.engine)
     lines.append(f"pnr summary: {count} units, {len(failed)} failures")
     text = "\n".join(lines) + "\n"
     print(text, end="")
