@@ -1,5 +1,6 @@
 # Line, branch and cover-point coverage of the RTL, measured by Verilator over
-# the top-level tests and the unit testbenches. Include after the unit fragments.
+# the top-level tests of the classifier and the engine and the unit
+# testbenches. Include after the unit fragments.
 
 COV_DIR := $(ROOT)/dv/coverage
 COV_BUILD := $(BUILD)/coverage
@@ -30,6 +31,10 @@ $(POL_VL_BIN): $(COV_POL_BINDS) $(COV_POL_WRITER)
 
 .PHONY: coverage $(COV_RUNS)
 
+# The keep-fault run uses the key bench's binary, so it waits for that build
+# rather than verilating into the same folder at the same time
+coverage-run-acl-key-keep: coverage-run-acl-key
+
 # Each run has its own folder, because the unit benches write coverage.dat where they start
 $(COV_RUNS): coverage-run-%:
 	@echo "coverage: test-$*-vl"
@@ -48,10 +53,14 @@ coverage: top-pcaps
 	for unit in $(COV_UNITS); do \
 	  if ! ls $(COV_DATA)/$$unit/*.dat > /dev/null 2>&1; then echo "FAIL: no coverage data from test-$$unit-vl"; status=1; fi; \
 	done; \
-	for test in $$($(COV_WORK)/top/vl/tb_top --list | cut -d' ' -f1); do \
+	top_list=$$($(COV_WORK)/top/vl/tb_top --list) && [ -n "$$top_list" ] \
+	  || { echo "FAIL: no test list from the top-level harness"; status=1; }; \
+	for test in $$(echo "$$top_list" | cut -d' ' -f1); do \
 	  if [ ! -s $(COV_DATA)/top/coverage_$$test.dat ]; then echo "FAIL: no coverage data from $$test"; status=1; fi; \
 	done; \
-	tests=$$($(COV_WORK)/pol/vl/tb_pol --list | awk '$$2 != "targets" && $$2 != "accuracy"' | wc -l); \
+	pol_list=$$($(COV_WORK)/pol/vl/tb_pol --list) && [ -n "$$pol_list" ] \
+	  || { echo "FAIL: no test list from the engine harness"; status=1; }; \
+	tests=$$(echo "$$pol_list" | awk '$$2 != "targets" && $$2 != "accuracy"' | wc -l); \
 	files=$$(ls $(COV_DATA)/pol/coverage_pol_*.dat 2> /dev/null | wc -l); \
 	if [ "$$files" -ne "$$tests" ]; then echo "FAIL: coverage data from $$files of $$tests engine tests"; status=1; fi; \
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*/*.dat || exit 1; \

@@ -22,7 +22,7 @@ test-ka-model: $(ACL_BUILD)/ka_selftest
 # TRAFFIC: scapy writes the ACL's traces, the model adds its own frames, and
 # tshark's decode of every frame is checked against the model's key
 ACL_PCAPS := $(ACL_BUILD)/pcap
-ACL_PYTHON := $(BUILD)/top/venv/bin/python
+ACL_PYTHON := $(or $(TOP_PYTHON),$(BUILD)/top/venv/bin/python)
 ACL_CASES := $(ROOT)/dv/tests/cases
 
 .PHONY: acl-pcaps acl-pcap
