@@ -6,12 +6,18 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
+
+# A test target that stops on one of these did not build, so it killed nothing
+BUILD_ERROR = re.compile(r"No rule to make target|Killed signal terminated program|"
+                         r"internal compiler error|Cannot allocate memory|virtual memory exhausted|"
+                         r"fatal error:|collect2: error")
 
 # Unit test that each RTL file's faults are run against
 TESTS = [
@@ -202,15 +208,22 @@ def run_one(row, args):
     lint = subprocess.run(make + ["lint-compile"], capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build"
+    # The test runs in a session of its own, so that a time-out ends every
+    # process of its recipe and not make alone
+    test = subprocess.Popen(make + [row["test"]], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
     try:
-        test = subprocess.run(make + [row["test"]], capture_output=True, text=True,
-                              timeout=args.timeout)
+        output, _ = test.communicate(timeout=args.timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.communicate()
         return row, "time-out"
     with open(os.path.join(args.build, f"m{int(row['id']):02d}.log"), "w") as log:
-        log.write(test.stdout + test.stderr)
+        log.write(output)
     if test.returncode == 0:
         return row, "survived"
+    if BUILD_ERROR.search(output):
+        return row, "build error"
     shutil.rmtree(tree, ignore_errors=True)
     return row, "killed"
 
