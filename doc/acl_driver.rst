@@ -88,9 +88,9 @@ Split and quota
 
 Rules more specific in the source (prefix bits within their version, plus
 bits of the source port range) go to T0, the rest to T1, so that source hosts
-and destination services, as in the review's firewall case, do not multiply
-each other's leaves. The compiler tries three plans: the split with quotas
-(1, 2) and (2, 1), and the whole list in T0 with (3, 0), each with two
+and destination services, as in the firewall case of design review A1, do not
+multiply each other's leaves. The compiler tries three plans: the split with
+quotas (1, 2) and (2, 1), and the whole list in T0 with (3, 0), each with two
 weights. It keeps the plan with the fewest rows on its fullest level among
 those that fit, and stops early at a plan that fits with at most 512 rows
 on every level. When no plan fits, the three plans are tried again with the cut
@@ -203,12 +203,12 @@ Depth counts the nodes of the longest walk of T0 and T1, the root included,
 and n/a means that no plan built both trees within 8 levels. The compile
 times were taken on a shared machine under load.
 
-The firewall set of the review (512 blocked hosts ahead of 512 services)
-fits at every seed, split between the trees. The ACL-like list fits at seeds
-1 and 2, and the nested prefixes at every seed. Before the capped widths the
-ACL-like list at seed 1 needed 2,300 rows at level 7, and the nested prefixes
-at seed 2 needed 3,458 rows at level 6. The other kinds miss in one of two
-ways:
+The firewall set of design review A1, at 512 blocked hosts ahead of 512
+services, fits at every seed, split between the trees. The ACL-like list fits
+at seeds 1 and 2, and the nested prefixes at every seed. Before the capped
+widths the ACL-like list at seed 1 needed 2,300 rows at level 7, and the
+nested prefixes at seed 2 needed 3,458 rows at level 6. The other kinds miss
+in one of two ways:
 
 * On depth, when some node at level 6 still holds more rules than its quota
   after any single cut. Each tree fits its share of the firewall-like list
@@ -278,7 +278,7 @@ must leave the live list as it was, but does not fail this test.
 ``make test-acl-driver-fit`` runs ``kinds`` (at 40, 200 and 1,024 rules),
 ``update_sequence`` and ``reclaim_order`` again and fails on every such
 refusal of a kind that must fit. It is a known issue until every kind fits.
-The top Makefile lists such targets in ``KNOWN_ISSUE_TESTS``, which
+``dv/acl_sw/unit.mk`` adds it to ``KNOWN_ISSUE_TESTS``, which
 ``make test`` runs after the unit tests, printing
 ``known issue: <target> failed`` for each that fails without failing the
 build.
@@ -301,8 +301,8 @@ reclaim. At seed 1 the fit suite fails on these refusals:
   ranges at 200 and 1,024, IPv6-heavy at 200 and 1,024, nested prefixes at
   200, and ACL-like at 1,024, each on depth or on the rows of level 6. The
   driver test draws its lists with other seeds than ``make acl-fit`` and
-  allows the whole of each memory. The firewall set of the review loads at
-  every size.
+  allows the whole of each memory. The firewall set of design review A1
+  loads at every size.
 * ``update_sequence``: one change of the IPv6-heavy list (depth). The
   ACL-like and firewall-host sequences run 600 changes with one and two of
   them taken by full rebuild, and the full rebuild after each of the three

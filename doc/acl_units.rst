@@ -195,29 +195,31 @@ on, so the 64 cycles from the first beat are measured at the top level.
 Synthesis
 ---------
 
-We synthesized ``kt_acl_top`` flat at the ASAP7 slow corner with the
-``KT_MACROS`` build, by the ACL step of ``make synth`` alone. Every memory maps
-to macros and no product is built.
+``make synth`` synthesizes ``kt_acl_top`` flat at the ASAP7 slow corner in
+the ``KT_MACROS`` build. Every memory maps to macros and no product is built.
+These are the figures of its last run on this RTL.
 
 =======================================  ====================
 Figure                                   Result
 =======================================  ====================
-worst setup slack before repair          +77.7 ps
-worst slack, estimate of the layout      +56 ps
-worst slack in ``u_walk``                +654.6 ps
-worst slack in ``u_match``               +571.8 ps
-cells                                    56,174
-flops                                    11,937
-area                                     68,441 um2, of which
+worst setup slack before repair          +28.7 ps
+worst slack, estimate of the layout      +43 ps
+worst slack in ``u_walk``                +540.6 ps
+worst slack in ``u_match``               +555.0 ps
+cells                                    56,292
+flops                                    11,964
+area                                     68,448 um2, of which
                                          60,369 in macros
 macros (2,048 x 39)                      18
 multipliers                              0
 =======================================  ====================
 
-The worst path is in the register unit, from a counter event to the
-completer's high-word latch. The pipeline's worst paths are a level memory's
-output through the chunk select and mask into the next address, and a leaf
-register through the read plan into the rule memory's address.
+Before repair the worst path is in the key unit, from the parser's L4 stage
+register into the walk state of the full-key unit (``kt_rx_key``). In the
+estimate of the layout the worst path runs from ``paddr_i`` to ``prdata_o``.
+In the lookup pipeline the worst paths run from a level memory's output into
+the walk's token registers, and from the walk's slot phase into the match
+stage.
 
 Key unit
 --------

@@ -2,13 +2,13 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had no part
-in it and got only the requirements and the plan. Each worked concrete cases
-through the plan cycle by cycle and reported only faults it could show. A
-second reading of the revised plan added the cases in the second table. Every
-fault below was fixed in the plan, and the last column names the test or run
-that covers it. Test names are those of ``make test-top`` unless another target
-is given.
+The plan (Kithairon-MAP architecture) was checked case by case before any RTL
+was written, from the Kithairon-MAP requirements and the plan alone. Each
+concrete case was worked through the plan cycle by cycle, and only faults that
+a case could show were reported. A second reading of the revised plan added the
+cases in the second table. Every fault below was fixed in the plan, and the
+last column names the test or run that covers it. Test names are those of
+``make test-top`` unless another target is given.
 
 First review
 ============
@@ -154,11 +154,11 @@ Second review
 Policer and pacing engine
 =========================
 
-The engine's plan was reviewed in the same way, by a reviewer who got the
-requirements, the plan and the classifier's specification. The findings are
-E1 to E9. E10 came after release from the engine's own reading of its
-specification (S1 below) and changed the table. Test names are those of
-``make test-pol`` unless another target is given.
+The engine's plan (Policer and pacing engine architecture) was checked in the
+same way, from the Kithairon-MAP requirements, that plan and the classifier's
+specification. The findings are E1 to E9. E10 came after release from the
+engine's own reading of its specification (S1 below) and changed the table.
+Test names are those of ``make test-pol`` unless another target is given.
 
 .. list-table::
    :header-rows: 1
@@ -400,10 +400,10 @@ that failed before the fix.
 Prefix and range ACL
 ====================
 
-The ACL's plan was reviewed in the same way, by a reviewer who had no part in
-it and got the requirements, the ACL's plan and the classifier's plan. The
-findings are A1 to A8. Test names are those of the ACL's top-level tests
-(``make test-acl``) unless another target is given.
+The ACL's plan (Prefix and range ACL architecture) was checked in the same
+way, from the Kithairon-MAP requirements, that plan and the Kithairon-MAP
+architecture. The findings are A1 to A8. Test names are those of the ACL's
+top-level tests (``make test-acl``) unless another target is given.
 
 .. list-table::
    :header-rows: 1
@@ -508,11 +508,11 @@ findings are A1 to A8. Test names are those of the ACL's top-level tests
 Register files and counters
 ===========================
 
-A reviewer with no part in the change that moved both register files onto the
-shared APB completer, with 64-bit counters read and written through a latch,
-read the requirements and the change's specification (the registers, requests
-that meet and reset of both blocks, and the completer's notes) and worked the
-cases below through it. Test names are those of ``make test-top`` unless
+The change that moved both register files onto the shared APB completer, with
+64-bit counters read and written through a latch, was checked in the same way
+on the cases below, from the Kithairon-MAP requirements and the change's
+specification (the registers, requests that meet and reset of both blocks, and
+the completer's notes). Test names are those of ``make test-top`` unless
 another target is given.
 
 .. list-table::
@@ -554,11 +554,9 @@ another target is given.
        still read the released versions, so software cannot tell the two
        maps apart.
      - moderate
-     - Both ID registers read a new major version, because the counter map
-       is not compatible, and the README no longer says that ``kt_top`` has
-       the RTL of release 1.0.
-     - ``regs_reset_values``, and ``regs_map`` of ``make test-pol``, once
-       they expect the new versions
+     - Open. Both ID registers still read 0x4B540100 and 0x4B500101, and
+       the finding stands among the project's known issues.
+     - none yet
 
 The other cases we worked follow the specification, and software can live
 with them:
@@ -582,8 +580,8 @@ with them:
 Faults found after layout
 =========================
 
-Two faults came to light in all three blocks after they had been laid out.
-Each case below has a test or a run that failed, or could not be made,
+These faults came to light after the blocks had been laid out. Each case
+below has a test or a run that failed, or could not be made,
 before the fix.
 
 .. list-table::
@@ -611,7 +609,7 @@ before the fix.
      - A CTRL write held over reset completes in the first cycle after the
        internal reset is released. The constraints cut recovery and removal
        at every asynchronous pin, so the net from the synchronizer to the
-       3,602 reset pins of ``kt_top`` (4,229 in the engine, 2,494 in the
+       3,602 reset pins of ``kt_top`` (4,243 in the engine, 2,494 in the
        ACL) was timed at no corner, and a late release could lose the write
        or leave the flop metastable.
      - serious
@@ -621,3 +619,40 @@ before the fix.
        and the clock tree, at both corners.
      - ``make synth`` (reset release of each block, failing on a negative
        or missing slack or an untimed reset pin) and ``make pnr``
+   * - T2
+     - ``kt_pol_table`` laid out alone. Its macro address was chosen between
+       the write set and the read set by ``wr_i`` and its complement, so the
+       routed select could pulse an address bit that both sets hold while
+       the strobes changed, which the RTL's select cannot. The equivalence
+       check of the routed unit ended without an answer and ``make pnr``
+       failed.
+     - minor
+     - Each set is gated by its own strobe and the two are ORed, so no
+       strobe reaches the address on paths of both senses. An idle
+       sub-table sees address 0.
+     - ``make pnr`` (``kt_pol_table`` equal), ``make test-pol-pipe``,
+       ``make test-pol`` and the engine's pipe proof in ``make formal``
+   * - T3
+     - ``make pnr`` passed layouts that it had not checked in full. The
+       ACL's five units and the reset synchronizer were not laid out. A
+       unit passed whose final constraints held a false path or a case
+       analysis, whose clock was not the propagated 2083 ps ``clk_i``,
+       whose port lacked a minimum or maximum delay, whose reset pins went
+       untimed, whose routed metal left a net open, or whose violation was
+       smaller than the printed digits. A slack printed as -0.000, a
+       command after a semicolon or in brackets of the final constraints,
+       and a unit whose flops showed no reset pin also passed.
+     - serious
+     - Every unit of the three blocks is laid out, the synchronizer on a
+       fixed core. The layout check reports the clocks, the constraint gaps,
+       the timed reset pins and the router's wiring check, refuses a
+       violated endpoint whose slack prints as zero, and the summary fails
+       on any of them, on a slack with a minus sign, on any command in the
+       final SDC other than the clock, the port delays and the fan-out limit
+       (object queries in brackets aside), on flops without any reset pin,
+       on an unknown or repeated report line, and on a unit of a block that
+       the run left out.
+     - ``make pnr`` on all 21 units. Each new check failed in a one-off
+       run on a copy of one unit's reports or constraints with the fault
+       planted. No target repeats these runs, because the scripts have no
+       tests of their own

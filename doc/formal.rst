@@ -210,14 +210,15 @@ window of 64 slots also ends at a slot without a free export credit.
 Faults caught
 =============
 
-To show that the properties can fail, each key property was run once on a
-copy of the RTL with one deliberate fault. Each run is a bounded check from
+To show that the properties can fail, each key property was checked once on
+a copy of the RTL with one deliberate fault. Each run is a bounded check from
 reset with ABC ``bmc3`` (Bitwuzla for the three credit and packet faults),
 with the lemmas left out, only the target properties kept and the data
 narrowed to one set and one-bit times. The scanner fault runs with a packet at
-every slot and the outputs drained. The copies live outside the repository.
-The same faults were run in the simulator against the concurrent forms
-(``tb_pipe_sva``, seed 1), and every one fails there too.
+every slot and the outputs drained. The same faults were run in the simulator
+against the concurrent forms (``tb_pipe_sva``, seed 1), and every one fails
+there too. The copies are not in the repository, and no target repeats these
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -538,13 +539,13 @@ Faults caught
 -------------
 
 Three faults were run once on copies of the one-table pipe outside the
-repository, and have not been run again on the two-choice pipe. With
+repository, and have not been run again on the two-choice pipe. These runs,
+and the four below, were one-off runs on copies that no target repeats. With
 the forced scrub slot removed, ``prove`` fails on ``scrub_forced``. With the
 view taking the valid bit from the RAM instead of the older op, ``prove``
 fails on ``one_way_per_flow`` (now ``one_way_per_set``). With the TAT bypass
-removed, the simulator
-(seed 1) fails ``result_serial``, ``table_serial``, ``pairs_serial`` and
-``unscrubbed_outcome``.
+removed, the simulator (seed 1) fails ``result_serial``, ``table_serial``,
+``pairs_serial`` and ``unscrubbed_outcome``.
 
 Two faults of the busy-hit lookup were run in the simulator (seed 1) on
 copies of ``kt_pol_choose`` outside the repository. With a tag way taken as a
@@ -981,7 +982,7 @@ Run times are wall times on the development machine, shared with other jobs.
      - k-induction, 16
      - windows up to 13 give counterexamples to induction, window 14
        undecided
-     - window 14 still open after 22 min
+     - window 14 still open at the 15-minute timeout
 
 ``make formal-acl`` therefore fails, which is a known issue. Each task stops
 at the job's timeout of 15 minutes and counts as failed. Neither task is a
@@ -998,6 +999,8 @@ Some observations from the runs:
   the same model took 81 s to step 14 and had not closed step 15 after
   5 minutes either.
 * A BMC of all assertions to depth 8 takes 31 s.
+* An earlier run of the step task, before the job's timeout was set to
+  15 minutes, had window 14 still open after 22 minutes.
 * Yices was slower than Bitwuzla on the induction step and had reached only
   a window of 11 after 12 minutes.
 * An earlier induction at depth 16 failed on the unit's ``credit_bound``.
@@ -1037,12 +1040,12 @@ written beside old-generation lookups.
 Faults caught
 -------------
 
-One fault was run on a copy of the RTL outside the repository. With the
-commit no longer waiting for a pending rule row (``!rule_wr_valid_i``
-dropped from ``commit_fire`` in ``kt_acl_walk``), a BMC of the harness's
-assertions fails ``commit_rule`` at step 11, and the simulator (seed 1) fails
-``rule_before_commit``, ``commit_rule`` and ``h_pending``, and the unit's own
-``commit_without_rows``.
+One fault was run once on a copy of the RTL outside the repository, and no
+target repeats it. With the commit no longer waiting for a pending rule row
+(``!rule_wr_valid_i`` dropped from ``commit_fire`` in ``kt_acl_walk``), a BMC
+of the harness's assertions fails ``commit_rule`` at step 11, and the
+simulator (seed 1) fails ``rule_before_commit``, ``commit_rule`` and
+``h_pending``, and the unit's own ``commit_without_rows``.
 
 What is not proved
 ------------------

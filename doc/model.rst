@@ -7,9 +7,9 @@ table RAM, the state forwarding of the feature ALU, the scanner's walk, the
 credits and the two output FIFOs, cycle by cycle, and checks it exhaustively
 against a serial model of the flow table. It was written from the pipeline
 timing (Microarchitecture, section Operation timeline) at the same time as
-the pipeline RTL, by an engineer who did not read that RTL. ``make model`` runs it outside CI with rumur (Debian package
-``rumur``), whose C output is compiled with ``-O2 -mcx16``. Everything it
-builds goes to ``$(BUILD)/model``.
+the pipeline RTL, independently of that RTL. ``make model`` runs it outside CI
+with rumur (Debian package ``rumur``), whose C output is compiled with
+``-O2 -mcx16``. Everything it builds goes to ``$(BUILD)/model``.
 
 What is modelled
 ================
@@ -131,7 +131,7 @@ cannot reach it.
 Results
 =======
 
-``make model`` runs two configurations of the same source. Stalls only take
+``make model`` runs this model in two configurations. Stalls only take
 issue opportunities away, so the rate configuration, whose consumers never
 stall, already produces every op sequence the pipeline can see. The stall
 configuration checks the flow control.
@@ -159,18 +159,19 @@ configuration checks the flow control.
 Both end with no error and every cover reached. The times are rumur's own,
 on 8 cores shared with other jobs, and vary with that load. Across runs
 the rate configuration took 38 s to 68 s and the stall configuration 23 s to
-44 s, and the whole target took 100 s with the two compilations in the run
-shown. ``make model-check-fault`` takes two to three minutes, most of it on the
-third variant. Two larger variants of the rate configuration were run once
-by hand and also pass: a count and update count modulo 4 (4,265,076 states,
-169 s) and three export credits (1,878,102 states, 92 s). They stay out of
+44 s, and both took 100 s with the two compilations in the run shown. The
+three faults of this model in ``make model-check-fault`` take two to three
+minutes, most of it on the third. Two larger variants of the rate
+configuration passed in one-off runs on copies of the model source that no
+target repeats: a count and update count modulo 4 (4,265,076 states, 169 s)
+and three export credits (1,878,102 states, 92 s). They stay out of
 ``make model`` to keep it well inside five minutes. The target has not been
 run on fewer cores. rumur spreads the search over all of them, so two cores
 should take about four times as long.
 
-``make model-check-fault`` builds three broken variants from one constant,
-``FAULT``, and passes only if each fails on its own property. They run on
-one thread so that rumur reports the shortest trace.
+``make model-check-fault`` builds three broken variants of this model from
+one constant, ``FAULT``, and passes only if each fails on its own property.
+They run on one thread so that rumur reports the shortest trace.
 
 .. list-table::
    :header-rows: 1
@@ -425,8 +426,8 @@ What it leaves out
   keys that share a set and the tag, where the first lookup rule showed at
   once, is left to the formal proof of the scrub and to the pipe tests.
 
-``make model-check-fault`` plants seven faults, and each must fail on its own
-property.
+``make model-pol-check-fault``, part of ``make model-check-fault``, plants
+seven faults, and each must fail on its own property.
 
 ========================  ==============================================  =====
 ``FAULT``                 Property that fails                             Slots
@@ -520,7 +521,8 @@ ACL commit model
 before its walk RTL is written: the staging and pending registers of node
 and rule rows, the program shadows, COMMIT and ``STATUS.OLD_LIVE``, together
 with the lookups in flight and a driver that keeps the software contract. It
-was written from the ACL's architecture note (Updates, Errors, Driver).
+was written from the Prefix and range ACL architecture (sections Updates,
+Driver and Errors).
 
 What it holds
 -------------

@@ -261,10 +261,11 @@ with:
 * IATs 0, 1 or 2 at random, line-rate IATs of 6 or 7, uniform lengths and
   IATs, rare large outliers, and a step of the IAT from 1000 to 1 halfway.
 
-The worst relative error at 4,096 packets is 4.2e-4 (8 % of the bound), in
-an IAT variance of about 0.12 with k = 12. At 65,536 packets it is 3.8e-3
-(76 % of the bound), in the IAT mean of 1/7 with k = 12. Constant features
-give a variance of exactly zero.
+``make accuracy`` (also run by ``make test``) gives the worst relative error.
+At 4,096 packets it is 4.2e-4 (8 % of the bound), in an IAT variance of about
+0.12 with k = 12. At 65,536 packets it is 3.8e-3 (76 % of the bound), in the
+IAT mean of 1/7 with k = 12. Constant features give a variance of exactly
+zero.
 
 The dither trades the bias of a fixed rounding for noise that does not grow
 with the length of the flow. The rounding error of one update has a mean of

@@ -341,10 +341,12 @@ leaves out.
 Mutants
 =======
 
-``make mutants`` applies 30 one-line faults drawn once across the units, half
-of them in control logic, each to a copy of the RTL, and runs the unit test
-named for its file. The table of faults, with the test that catches each, is
-kept with the script once drawn.
+``make mutants`` applies 90 one-line faults, 30 drawn once across the units of
+each block, half of them in control logic, each to a copy of the RTL, and runs
+the test named for it. A fault counts as killed only when its test fails. A
+fault that does not build, whose test stops on a build error or that runs past
+the time limit of 20 minutes fails the target. The table of faults, with the
+test that catches each, is kept with the script once drawn.
 
 Coverage
 ========
@@ -481,9 +483,9 @@ Targets
 Coverage results
 ================
 
-One run of ``make coverage`` at ``SEED=1`` gave these figures after waivers.
-The builds and tests of ``kt_top`` take four to five minutes from an empty
-build folder on eight cores, most of it in the Verilator builds.
+The CI run of ``make coverage`` at ``SEED=1`` on this tree gave these figures
+after waivers for the 29 files of the classifier, the ACL and the units they
+share. The engine's files follow in their own table below.
 
 .. list-table::
    :header-rows: 1
@@ -495,21 +497,26 @@ build folder on eight cores, most of it in the Verilator builds.
    * - ``kt_entropy.sv``
      - 162 of 167 (97.0 %)
      - 35 of 40 (87.5 %)
-   * - the other 20 files
+   * - ``kt_rx_key.sv``
+     - 135 of 138 (97.8 %)
+     - 58 of 61 (95.1 %)
+   * - the other 27 files
      - 100 %
      - 100 %
    * - Total
-     - 2,560 of 2,565 (99.8 %)
-     - 1,603 of 1,608 (99.7 %)
+     - 3,304 of 3,312 (99.8 %)
+     - 1,918 of 1,926 (99.6 %)
 
 Every cover point of the plan and of the RTL was hit, apart from the one
 waived above.
 
-The five lines and five branches left are arms that run but that Verilator
-does not count. It places no counter in a case item whose only statement is
-a ``return``, so the case items of ``series_term`` in ``kt_entropy`` never
-count, although the entropy unit testbench runs every n and so every item.
-Writing the function with a result variable would let them count.
+The eight lines and eight branches left are case items that Verilator does
+not count. It places no counter in a case item whose only statement is a
+``return``, so the items of ``series_term`` in ``kt_entropy`` and of
+``lookup`` in ``kt_rx_key`` never count, whether they run or not. The entropy
+unit testbench runs every n and so every item of ``series_term``. For
+``lookup`` the figures show nothing either way. Writing the functions with a
+result variable would let them count.
 
 Policer and pacing engine
 =========================
@@ -714,9 +721,9 @@ of the RTL: ``scrub_inv_counts_contexts``, ``len_sat_counts_at_metering`` and
 stalls, saturated frames, early verdicts, backward steps and counter reads).
 The faults these two groups found are R1 to R3 of the design review.
 
-Not in the suite: a wrap of the 32-bit byte counters, which a single run
-showed correct (262,200 frames of 16,383 bytes, about 22 minutes), and the
-2^38 ns limit on waits, which simulation cannot reach.
+Not in the suite: a wrap of the 32-bit byte counters, which a one-off run
+that no target repeats showed correct (262,200 frames of 16,383 bytes, about
+22 minutes), and the 2^38 ns limit on waits, which simulation cannot reach.
 
 Engine unit testbenches
 -----------------------
@@ -735,7 +742,10 @@ Engine unit testbenches
        flow control of ``kt_pol_rate``, in the simulator and in Verilator.
    * - pol-regs
      - ``kt_pol_regs`` against a model of its register map, in the simulator
-       and in Verilator, and ``sw/kt_pol_regs.h`` against the map. The
+       and in Verilator, and ``sw/kt_pol_regs.h`` against the map. PROF_TOL
+       is written at the room of its byte time, one above and one below it
+       and at the largest TOL, for the mantissas on either side of bit 14 and
+       at the edges of the room, at every exponent (1,262 writes). The
        counter cases of the regs bench are repeated with byte amounts, and
        ``regs_counter_preset`` of ``make test-pol`` presets counters near
        2^32 and 2^64 and lets traffic carry and wrap them.
@@ -806,15 +816,10 @@ Two exclusions come with the engine, both in ``dv/coverage_waivers.txt``:
   built, and the parser's own count of frames not yet pushed never exceeds
   the join's, so the parser's limit never refuses a first beat there.
 
-The CI run of ``make coverage`` at ``SEED=1`` gave these figures for the
-engine after the waivers, and every cover point of the engine was hit. A
-later run with the pol-pipe testbench added gave the same figures, with all
-47 cover points of the engine hit. An earlier run limited to three cores took
-about five minutes for the engine's four builds and their tests, most of it
-in the Verilator build of the harness, and nine to ten minutes for the whole
-target from an empty build folder. The run with the pol-pipe testbench took
-18 minutes for the whole target on four cores of a machine busy with other
-runs.
+The CI run of ``make coverage`` at ``SEED=1`` on this tree gave these figures
+for the engine after the waivers, and every cover point of the engine was
+hit. ``kt_pol_table.sv`` holds continuous assignments only and has no line or
+branch that Verilator counts.
 
 .. list-table::
    :header-rows: 1
@@ -823,8 +828,11 @@ runs.
    * - File
      - Lines
      - Branches
+   * - ``kt_pol_choose.sv``
+     - 25 of 25
+     - 9 of 9
    * - ``kt_pol_join.sv``
-     - 72 of 72
+     - 71 of 71
      - 33 of 33
    * - ``kt_pol_meter.sv``
      - 30 of 30
@@ -833,20 +841,17 @@ runs.
      - 22 of 22
      - 16 of 16
    * - ``kt_pol_pipe.sv``
-     - 267 of 267
-     - 109 of 109
+     - 304 of 304
+     - 115 of 115
    * - ``kt_pol_rate.sv``
      - 57 of 57
      - 25 of 25
    * - ``kt_pol_regs.sv``
-     - 166 of 166
-     - 54 of 54
-   * - ``kt_pol_table.sv``
-     - 4 of 4
-     - 4 of 4
+     - 169 of 169
+     - 52 of 52
    * - Total
-     - 618 of 618 (100 %)
-     - 263 of 263 (100 %)
+     - 678 of 678 (100 %)
+     - 272 of 272 (100 %)
 
 Prefix and range ACL
 ====================
@@ -893,12 +898,12 @@ Rule sets
 
 ``dv/model/ka_rulegen.h`` generates ordered lists of the driver's rule type
 for each kind of the plan: ACL-like prefixes and ranges, firewall-like rules
-with many wildcards, the review's firewall set of 300 blocked hosts and 300
-services, IPv6-heavy lists, nested prefixes in both orders, overlapping port
-ranges and lists with every field random. ``dv/model/ka_frames.h`` aims keys
-at the first and last address of every prefix and one outside each end, at
-lo - 1, lo, hi and hi + 1 of every range, and at every L4 state, version and
-ingress port.
+with many wildcards, the firewall set of design review A1 with 300 blocked
+hosts and 300 services, IPv6-heavy lists, nested prefixes in both orders,
+overlapping port ranges and lists with every field random.
+``dv/model/ka_frames.h`` aims keys at the first and last address of every
+prefix and one outside each end, at lo - 1, lo, hi and hi + 1 of every range,
+and at every L4 state, version and ingress port.
 
 The harness builds its own tree programs (``dv/model/ka_build.h``) so that it
 does not depend on the driver. Its trees cut address bits, port bits and the
@@ -957,7 +962,8 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
      - Random lists of every kind at the prefix edges and range ends, port
        modes and backpressure.
    * - ``acl_two_trees``, ``acl_firewall``
-     - Two-tree programs of every kind, and the review's firewall set.
+     - Two-tree programs of every kind, and the firewall set of design
+       review A1.
    * - ``acl_ext_headers``, ``acl_fragments``, ``acl_vlan_tags``,
        ``acl_l4_states``
      - Each extension header, chains at and past 56 bytes, a TCP SYN to
@@ -974,8 +980,8 @@ names. ``make test-acl`` runs it in the simulator, ``make test-acl-vl`` in Veril
      - Leaves above their tree's quota, and internal nodes with illegal
        fields placed in a level memory past the write checks.
    * - ``acl_default_commit``, ``acl_commit_pending_rule``
-     - The review's list change with its defaults, committed between
-       back-to-back packets and behind a pending rule row.
+     - The list change of design review A4 with its defaults, committed
+       between back-to-back packets and behind a pending rule row.
    * - ``acl_commit_back_to_back``, ``acl_update_storm``
      - Commits between back-to-back packets, and rows and commits as fast as
        APB allows under line-rate traffic with no input stall.
@@ -1043,30 +1049,26 @@ port, ``m_pkt`` and ``m_avd`` are added through a per-cycle hook
 Status
 ------
 
-``make test-ka-model`` passes 695 checks. ``make acl-pcap`` compares 1,419
-frames with tshark with no mismatch and leaves one frame uncompared. Against
-the first RTL of ``kt_acl_top``, ``make test-acl`` passed 27 of its 28 tests
-at seed 1 in about two minutes. The tests that program the RTL row by row
-gave the same result at seeds 1 to 8 in the simulator and at seed 1 in
-Verilator. The one failure, ``acl_keep_faults``, came from the earlier key
-rule, which took a keep fault as the end of the frame.
+``make test`` runs these ACL targets: ``test-ka-model``,
+``test-parser-acl``, ``test-acl-key``, ``test-acl-key-keep``,
+``test-acl-pipe``, ``test-acl-regs``, ``test-acl-header``,
+``test-acl-headers``, ``test-acl-layout``, ``test-acl-driver``, ``test-acl``
+and ``test-acl-chain``, with the unit testbenches also in their Verilator
+builds (``-vl``). All of them pass at
+seed 1 on this tree. ``make test-ka-model`` passes 695 checks, and
+``make test-acl`` passes its 29 tests.
 
-After the counter and keep-fault rules changed, we ran the 24 tests that need
-no trace at seed 1 in the simulator. 23 pass, ``acl_keep_faults`` and the
-counter tests among them. ``acl_driver_reset_recovery`` fails because its
-reset is not made during the insert, as it does on the tree before the change.
-The four tests that read traces were not run in that pass.
-``make test-acl`` stays out of ``make test`` while the driver tests below fail.
-At seeds 3 and 4 ``acl_driver_reset_recovery`` also fails, because a reset
-between the driver's ROOT0_LO and ROOT0_HI writes clears the staged low
-word, the high word then gets PSLVERR as the specification requires, and the
-driver throws instead of recovering. At seed 2 ``acl_driver_lists`` fails
-because the driver refuses every overlapping-ranges list it is given, down to
-16 rules.
+The one known issue is ``test-acl-driver-fit``, which ``make test`` runs
+after the others without failing the build. It fails on every 1,024-rule list
+and every change that the compiler refuses for want of room (18 of its 245
+checks at seed 1), as the ACL driver notes describe (section Tests).
 
-``make test-acl-chain`` joins ``make test``. Both chain tests pass at seeds
-1 to 6. Each run sends 4,064 frames, 1,420 from the traces and 2,644 of the
-model's parser cases and generated frames. Every frame gets a verdict of
+``make acl-pcap`` compares 1,419 frames with tshark with no mismatch and
+leaves one frame uncompared.
+
+Both chain tests of ``make test-acl-chain`` pass at seeds 1 to 6. Each run
+sends 4,064 frames, 1,420 from the traces and 2,644 of the model's parser
+cases and generated frames. Every frame gets a verdict of
 ``kt_top``, an extended verdict and an ACL verdict, all checked, and each run
 makes 7 ACL commits.
 A run takes 28,000 to 44,000 cycles and a few seconds, apart from the build.

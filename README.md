@@ -160,11 +160,12 @@ It runs these targets:
 - `make lint`: Verible formatting, then Verilator `-Wall` and slang on the six
   shipped builds (each block with its RAM on flops and on macros) and on the
   parser's full-key build.
-- `make test`: unit testbenches, the model self-tests, the driver tests and
-  the top-level tests of the three blocks on the team simulator, with
-  assertions on, the ACL alone and chained behind the engine behind the
-  classifier. Targets listed in `KNOWN_ISSUE_TESTS` run after them and print
-  `known issue: <target> failed` without failing the build (see Known issues).
+- `make test`: unit testbenches, the model self-tests, the driver tests,
+  `make accuracy` and `make pol-rate-accuracy`, and the top-level tests of the
+  three blocks on the team simulator, with assertions on, the ACL alone and
+  chained behind the engine behind the classifier. Targets listed in
+  `KNOWN_ISSUE_TESTS` run after them and print `known issue: <target> failed`
+  without failing the build (see Known issues).
 - `make elab`: the three blocks and the parser's full-key build read as
   synthesis reads them, refusing latches, loops and undriven or multiply
   driven nets.
@@ -178,22 +179,22 @@ The top-level tests install scapy into a virtual environment under the build
 folder.
 
 Other targets, outside CI: `make test-targets`, `make pol-targets` and
-`make acl-targets` (throughput and latency figures), `make accuracy`
-(statistics error), `make entropy-error`, `make pol-rate-accuracy`
-(conforming rate against a floating-point GCRA), `make acl-fit` (rule sets of
-each kind compiled against the memories), `make test-pcap` and
-`make acl-pcap` (tshark and NumPy cross-checks; `.ci/run` installs tshark),
-`make model` (Murphi), `make formal-acl`, `make synth`, `make pnr`,
-`make gate-test` and `make gate-reset-x`. `make synth` also takes each
-block's flat netlist through placement and the clock tree to time its reset
-release. The tool behind each step is named in `tools/README.rst`.
+`make acl-targets` (throughput and latency figures), `make entropy-error`,
+`make acl-fit` (rule sets of each kind compiled against the memories),
+`make test-pcap` and `make acl-pcap` (tshark and NumPy cross-checks;
+`.ci/run` installs tshark), `make model` (Murphi), `make formal-acl`,
+`make synth`, `make pnr`, `make gate-test` and `make gate-reset-x`.
+`make synth` also takes each block's flat netlist through placement and the
+clock tree to time its reset release. The tool behind each step is named in
+`tools/README.rst`.
 
 ## Measured results: classifier
 
 Each figure names the make target that measured it. Targets are those of the
-requirements. A figure marked (1.0) was measured on the RTL of release 1.0
-and not again, because nothing it depends on has changed. Every other figure
-was measured on the RTL of this tree.
+Kithairon-MAP requirements (section Targets, and section Verification and
+sign-off for coverage, mutants and layout). A figure marked (1.0) was measured
+on the RTL of release 1.0 and not again, because nothing it depends on has
+changed. Every other figure was measured on the RTL of this tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -217,9 +218,9 @@ was measured on the RTL of this tree.
 | RTL line and branch coverage | 90 % | 99.8 % of lines and 99.6 % of branches of the classifier, the ACL and the shared units together, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Ordering, ownership, forwarding, nothing lost, progress of the update pipeline at 4 sets x 2 ways | proved | proved unbounded by k-induction | `make formal` |
-| Update pipeline model: serial state, one way per flow, order, progress | no error | no error in both configurations, 1.24 million states (1.0) | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 9 units routed, 0 DRC, worst setup +156.1 ps (WC, kt_tree), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
-| Routed unit netlists equal to RTL, X taken as free | equal | 9 of 9 equal | `make pnr` |
+| Update pipeline model: serial state, one way per flow, order, progress | no error | no error in the rate and stall configurations, 1,244,787 and 782,000 states (1.0) | `make model` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 10 units routed (the reset synchronizer among them), 0 DRC, 0 wiring faults, worst setup +156.1 ps (WC, kt_tree), worst hold +20.0 ps (BC, kt_tree) | `make pnr` |
+| Routed unit netlists equal to RTL, X taken as free | equal | 10 of 10 equal | `make pnr` |
 | Synthesized netlist, top-level test | pass | `one_flow` passes against the model | `make gate-test` |
 | Netlist from X: control outputs known in and after reset | known | known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
@@ -241,21 +242,21 @@ unless marked (1.1).
 | The same, RTL against the floating-point GCRA (6 points) | 0.5 % | 0.000 %, the same packets conform | `make pol-rate-accuracy` |
 | Multipliers | 1 | 1 instance of `kt_mul` (15x16, in kt_pol_rate) | `make synth` |
 | Macros | 36 of 2048x39 | 36 | `make synth` |
-| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +7.3 ps and +23 ps | `make synth` |
-| Reset release after placement and clock tree, synchronizer to its 4,229 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1150.7 and +1639.5 ps, +273.0 and +129.1 ps | `make synth` |
-| Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1424.0 and +1437.1 ps, +36.6 and +58.1 ps | `make synth` |
+| Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +18.7 ps and +8 ps | `make synth` |
+| Reset release after placement and clock tree, synchronizer to its 4,243 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +951.8 and +1542.7 ps, +245.5 and +123.3 ps | `make synth` |
+| Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1077.8 and +1276.1 ps, +363.0 and +214.3 ps | `make synth` |
 | RTL line and branch coverage of each engine file | 90 % | 100 % of lines and branches of every file, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 | Pipeline proofs at 2 sub-tables x 2 sets x 2 ways | proved | meter state against a serial shadow, at most one busy way of a flow and one way of a tag per set, nothing lost or duplicated and progress proved unbounded by k-induction | `make formal` |
 | A scrub never changes a later outcome, at 2 sub-tables x 2 sets x 2 ways | proved | proved on the metering rules (base case and all 15 step tasks of the induction), and `unscrubbed_outcome` passes on the pipe in simulation | `make formal`, `make test-formal-sva` |
-| Pipeline model at 2 sub-tables x 2 sets x 2 ways and smaller (6 configurations) | no error | no error, 723,801 states in all, 7 planted faults caught | `make model` |
-| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, worst setup +109.7 ps (WC, `kt_pol_regs`), worst hold +24.8 ps (BC, `kt_pol_join`) | `make pnr` |
-| Routed unit netlists equal to RTL | equal | 5 of 6 equal; `kt_pol_table` inconclusive (see Known issues) | `make pnr` |
+| Pipeline model at 2 sub-tables x 2 sets x 2 ways and smaller (6 configurations) | no error | no error, 723,801 states in all, 7 planted faults caught | `make model`, `make model-check-fault` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 6 units routed, 0 DRC, 0 wiring faults, worst setup +132.6 ps (WC, `kt_pol_regs`), worst hold +24.8 ps (BC, `kt_pol_join`) | `make pnr` |
+| Routed unit netlists equal to RTL, X taken as free | equal | 6 of 6 equal | `make pnr` |
 | Synthesized engine netlist behind the kt_top RTL | pass | `chain_random` passes against the model | `make gate-test` |
 | Engine netlist from X | known | every control output known from the first cycle, ready and valid low in reset | `make gate-reset-x` |
 
-Synthesis (`make synth`) gives 131,657 um2 for the engine, of which
-120,739 um2 are the 36 table macros, and 16,918 flops in 74,954 cells.
+Synthesis (`make synth`) gives 131,652 um2 for the engine, of which
+120,739 um2 are the 36 table macros, and 16,932 flops in 74,371 cells.
 
 ## Measured results: prefix and range ACL, not yet released
 
@@ -266,7 +267,7 @@ Every figure was measured on the RTL of this tree.
 | Input stall cycles at 148.8 Mpps of 64-byte frames: two trees of depth 8 with full leaves, the same during row writes and commits, the 600-rule firewall set, a 1,024-rule list compiled by the driver | 0 | 0, 0, 0, 0 | `make acl-targets` |
 | Verdict after the first beat, outputs ready, line rate | 64 cycles | 33 cycles max | `make acl-targets` |
 | The same, deepest header stacks back to back, keys queued, 76 forced write slots | 64 cycles | 38 cycles max | `make acl-targets` |
-| Verdicts against the linear search of the list of their generation, through row writes, commits, inserts, deletes and rebuilds, alone and behind `kt_pol_top` behind `kt_top` | equal | equal in all 28 tests of `make test-acl` and both chained tests (4,064 frames each) | `make test-acl`, `make test-acl-chain` |
+| Verdicts against the linear search of the list of their generation, through row writes, commits, inserts, deletes and rebuilds, alone and behind `kt_pol_top` behind `kt_top` | equal | equal in all 29 tests of `make test-acl` and both chained tests (4,064 frames each) | `make test-acl`, `make test-acl-chain` |
 | Longest COMMIT access phase, a rule row pending | 224 cycles | 195 cycles | `make test-acl` |
 | Keys of the scapy traces against tshark | equal | 1,419 frames, 0 mismatches (one frame cut inside its IPv4 options not compared) | `make acl-pcap` |
 | Rule sets of 1,024 rules of each kind within half of each memory at depth 8 or less | every kind | missed: at seed 1 four of six kinds fit, two of them only through an early rule that matches every key, and the firewall-like and IPv6-heavy sets do not compile (see Known issues) | `make acl-fit` |
@@ -274,7 +275,11 @@ Every figure was measured on the RTL of this tree.
 | Setup slack at 480 MHz, slow corner, before repair and layout estimate | 0 ps or more | +28.7 ps and +43 ps | `make synth` |
 | Reset release after placement and clock tree, synchronizer to its 2,494 reset pins: recovery at WC and BC, removal at WC and BC | 0 ps or more | +884.6 and +1528.4 ps, +207.4 and +96.4 ps | `make synth` |
 | Reset release, `rst_ni` to the synchronizer's 2 pins under the input budget: recovery at WC and BC, removal at WC and BC | 0 ps or more | +1405.6 and +1420.0 ps, +78.4 and +93.4 ps | `make synth` |
-| Commit protocol model: data of the generation, rows before the new generation reads, order, at most two generations, no deadlock | no error | no error in 3 configurations, 1.54 million states, 2 planted faults caught | `make model` |
+| Layout of each unit: routed, router DRC, setup and hold slack at WC and BC, recovery and removal included | routed, 0, 0 ps or more | all 5 units routed, 0 DRC, 0 wiring faults, worst setup +95.9 ps (WC, `kt_acl_regs`), worst hold +23.3 ps (BC, `kt_acl_match`) | `make pnr` |
+| Routed unit netlists equal to RTL, X taken as free | equal | 5 of 5 equal | `make pnr` |
+| Synthesized ACL netlist, top-level test | pass | `acl_two_trees` passes against the model (14 programs, 12,381 verdicts) | `make gate-test` |
+| ACL netlist from X | known | every control output known from the first cycle, ready and valid low in reset, `s_pkt_tready_o` high 3 cycles after `rst_ni` rises | `make gate-reset-x` |
+| Commit protocol model: data of the generation, rows before the new generation reads, order, at most two generations, no deadlock | no error | no error in 3 configurations, 1.54 million states, 2 planted faults caught | `make model`, `make model-check-fault` |
 | RTL line and branch coverage of each ACL file, from the unit benches | 90 % | 100 % of lines and branches of `kt_acl_walk`, `kt_acl_match`, `kt_acl_out`, `kt_acl_regs`, `kt_acl_key` and `kt_rx_ext_walk`, 97.8 % and 95.1 % of `kt_rx_key`, every cover point hit | `make coverage` |
 | Mutants killed (deliberate test bugs) | 30 of 30 | 30 of 30 | `make mutants` |
 
@@ -292,34 +297,59 @@ Classifier:
   has not changed since release 1.0. The ALU keeps little margin, so the
   figure is a timing risk until the ALU's stages are retimed. The layout
   estimate is +2 ps.
-- `make pnr` lays out each unit alone (the design is above 40,000 cells),
-  from one configuration (`syn/config.mk`) and one SDC (`syn/kt_top.sdc`),
-  with generic port budgets in place of the real neighbours. The top-level
-  glue and the paths between units are timed only by `make synth`. The
-  two-flop reset synchronizer is too small for the power grid and is not
-  laid out. DRC is the router's own count; no separate DRC or LVS deck was
-  run.
 - The exponential phase rounds with a shared dither generator, so a flow's
   statistics depend on the order of every update since reset (the model
   tracks this bit for bit). The dither noise is about 1.7e-4 time units at
   k = 12, so over 65,536 packets an IAT mean below about 0.08 time units can
-  exceed the 0.5 % bound (0.05 time units reached 1.4 to 2.5 times the bound
-  across seeds). A smaller time scale raises such means.
+  exceed the 0.5 % bound. In a one-off run that no target repeats, a mean of
+  0.05 time units reached 1.4 to 2.5 times the bound across seeds. A smaller
+  time scale raises such means.
 - A TSCALE write holds a waiting first beat for one cycle, even when the
   write is refused.
+
+Layout of all blocks:
+
+- Each block is above 40,000 cells, so `make pnr` lays out each of the 21
+  units of the three blocks alone, from one configuration (`syn/config.mk`)
+  and one SDC (`syn/kt_top.sdc`), with the generic port budget (5 % to 30 %
+  of the period) in place of the real neighbours. The reset synchronizer,
+  the same module in every block, is laid out once, on a fixed 16.2 um die
+  that holds the power straps.
+- The logic of each top outside its units is laid out by no unit and is not
+  in any routed equivalence check: `kt_top`'s time-base register and its
+  shifter, its first-beat hold and its event ORs, and the event ORs of the
+  engine and the ACL. It is timed, with the paths between units, only in the
+  flat netlist of `make synth`, and `make gate-test` runs that netlist. The
+  unit budgets do not compose: a path that leaves one unit late in its 70 %
+  and enters the next early in its 30 % is met by both layouts and only
+  `make synth` times it whole.
+- DRC is the router's own count and its wiring check; no separate DRC or
+  LVS deck was run.
+- The units of each block are listed by hand in the layout make file, and
+  the check that no unit was left out compares against the same lists. A
+  unit newly instanced in a top but missing from its list would go unseen.
+  Today the lists hold every instance of the three tops.
+- The layout, equivalence and gate-level figures above come from one run on
+  a clean checkout of this tree's RTL: `make synth`, then `make pnr`,
+  `make gate-test` and `make gate-reset-x`, all passing. Two later changes
+  were not put through a whole run again. The layout check now fetches the
+  layout database once for its flop count, and it was run again on all 21
+  routed units with the same summary. The ACL's reset-from-X bench checks
+  ready before and at its rise in one statement, and it was run again on the
+  same ACL netlist, passing.
 
 Reset of all blocks:
 
 - The unit layouts assume that the synchronized reset reaches a unit's
   `rst_ni` port between 5 % and 30 % of the period (104 ps and 625 ps) after
   the clock edge at its registers, the budget of every input, and time
-  recovery and removal from there (path reports of `make pnr`: worst +808.2 ps
-  recovery at WC in `kt_pol_regs`, +84.9 ps removal at BC in `kt_pol_rate`).
+  recovery and removal from there (`make pnr`: worst +731.0 ps recovery at
+  WC in `kt_pol_regs`, +75.0 ps removal at WC in `kt_pol_rate`).
   The whole reset net of each block is timed only by `make synth`, on a
   placement and clock tree of the whole block that is not the unit layouts,
   with wires estimated from the placement rather than routed. There the
   release reaches the reset pin of worst recovery slack (path reports of
-  `make synth`) 941 ps (`kt_top`), 946 ps (engine) and 1,222 ps (ACL) after the
+  `make synth`) 941 ps (`kt_top`), 1,112 ps (engine) and 1,222 ps (ACL) after the
   clock edge at the synchronizer, buffer tree included, which the unit budget
   does not bound. The layout cuts recovery and removal from the floorplan
   through placement and times them from the clock tree on.
@@ -336,27 +366,29 @@ Registers of all blocks:
 
 Policer and pacing engine:
 
-- `kt_pol_table` routes with no DRC and positive slack in `make pnr`, but
-  its equivalence check ends inconclusive: it reports that a macro address
-  pin may pulse in the routed netlist where it cannot in the reference. The
-  address is a select between the read and write sets, sampled at the clock
-  edge. `make pnr` therefore fails on this unit.
+- The engine's setup slack before repair is +18.7 ps in `make synth` on
+  this tree, in `kt_pol_rate`, but like `kt_top`'s it moves by well over
+  100 ps with changes elsewhere in the block: `kt_pol_rate` read +216.1 ps
+  in a build whose RTL differed only in the flow table and `kt_pol_regs`.
+  The figure is a timing risk. The layout estimate is +8 ps.
 - Both set indices come from one CRC-32, so they are linear in the key bits.
   With structured keys, 20,000 busy flows put 6.0 % of their packets on
-  shared pairs in `e1_rotation_20k` (independent random set pairs give about
-  0.1 %). At 16,384 flows no key pattern tried put any packet on a shared
-  pair.
+  shared pairs in `e1_rotation_20k` of `make test-pol` (independent random
+  set pairs give about 0.1 %). At 16,384 flows no packet went to a shared
+  pair, in `e1_rotation_16k` of `make test-pol` or with the structured and
+  random keys of `make pol-targets`.
 - A flow that moves from its class's shared pair to a way starts new there
-  (S4). With two choices this needs all twelve ways of its two sets in debt.
+  (design review S4). With two choices this needs all twelve ways of its two
+  sets in debt.
 - The pace delay counts from the packet's first-beat time on `s_pkt`, and
   order of release is kept only among the packets of one flow that meet the
-  same pacer (S2, S3).
+  same pacer (design review S2 and S3).
 - The scrubber relies on two limits of the specification: no packet waits
   more than 2^38 ns between its first beat and its metering, and the NIC time
-  advances by at most 2^32 ns in 9.8 ms (S5). A first beat accepted in the
-  cycle of a time step or the next has an outcome that the specification
-  leaves open (S6). The 2^38 ns limit is not in the test suite, because
-  simulation cannot reach it.
+  advances by at most 2^32 ns in 9.8 ms (design review S5). A first beat
+  accepted in the cycle of a time step or the next has an outcome that the
+  specification leaves open (design review S6). The 2^38 ns limit is not in
+  the test suite, because simulation cannot reach it.
 - The local form of the scrub property is checked in simulation only. The
   induction step of the rules proof is split by hand into 15 tasks, because
   the solver did not close it whole. With the two-choice table `make formal`
@@ -375,16 +407,16 @@ Policer and pacing engine:
 Prefix and range ACL:
 
 - `make acl-fit` misses its target after two attempts at the compiler. At
-  seed 1, the ACL-like set, the A1 firewall set (300 denied source hosts and
-  300 permitted services), nested prefixes and overlapping ranges fit in half
-  of each memory at depth 8 or less, the last two only because an early rule
-  of the generated list matches every key. The firewall-like and IPv6-heavy
-  sets do not compile at any seed tried: a node at level 6 still holds more
-  rules than its quota after any single cut. The best figure for the
-  firewall-like set is 15,662 rows at level 6 (seed 3). ACL-like misses at
-  seed 3, and overlapping ranges at seeds 2 and 3. No change of the node
-  format was tried. A node that cuts two chunk windows at once is the
-  likely remedy and is described in the driver notes.
+  seed 1, the ACL-like set, the firewall set of design review A1 (300 denied
+  source hosts and 300 permitted services), nested prefixes and overlapping
+  ranges fit in half of each memory at depth 8 or less, the last two only
+  because an early rule of the generated list matches every key. The
+  firewall-like and IPv6-heavy sets do not compile at any seed tried: a node
+  at level 6 still holds more rules than its quota after any single cut.
+  The best figure for the firewall-like set is 15,662 rows at level 6
+  (seed 3). ACL-like misses at seed 3, and overlapping ranges at seeds 2
+  and 3. No change of the node format was tried. A node that cuts two chunk
+  windows at once is the likely remedy and is described in the driver notes.
 - `test-acl-driver-fit` runs in `make test` as a known issue: it fails on
   every 1,024-rule list and every change the compiler refuses for want of
   room. `make test-acl-driver` checks every program that does load against
@@ -395,9 +427,13 @@ Prefix and range ACL:
   same properties pass as concurrent SVA in simulation (`make
   test-formal-sva`), where a planted fault makes them fail. The proof uses
   the software slot-reuse rule in a derived form, as an assumption.
-- Not run yet for the ACL: `make pnr`, `make gate-test` and
-  `make gate-reset-x`. `make coverage` measures its unit benches, not its
-  top-level tests, so `kt_acl_top.sv` has no figure.
+- `make coverage` measures the ACL's unit benches, not its top-level tests,
+  so `kt_acl_top.sv` has no figure.
+- `make gate-test` checks the ACL netlist with one program in use at a time,
+  so an address bit that tells the two halves of a level memory apart could
+  fail in the netlist and go unseen. In a one-off run on netlists with a
+  planted fault, which no target repeats, a fault on one such bit passed and
+  one on address bit 0 failed.
 - The Murphi model of the commit protocol holds one tree of one node level,
   with no branching on the key, no NON_IP or UNPARSED packets, no `m_avd`
   backpressure and no reset in mid-update.
